@@ -1,0 +1,661 @@
+Bryozoan-NNEQ interface specification
+=====================================
+
+Bryozoan-NNEQ equalizes one dual-polarization digital subcarrier of up to
+1.6 GBd. Samples arrive at two samples per symbol on a 256-bit stream. They
+pass a per-polarization AGC, a 2x2 T/2-spaced MIMO equalizer with blind and
+decision-directed adaptation, an NCO driven by a frequency loop, blind phase
+search (BPS) with quadrant unwrapping, and an INT8 multilayer perceptron (MLP)
+whose outputs are added to the linear symbol. Symbols leave on a 160-bit
+stream exactly ``L`` cycles after the beat that carried them arrived.
+
+Everything runs on one clock ``clk`` of 400 MHz. This document states every
+behaviour visible at the ports and registers. A bit-exact reference model
+follows it, and the testbench checks every output bit against that model.
+
+.. contents::
+   :local:
+   :depth: 1
+
+Ports
+-----
+
+Stream build (``bnq_top``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=================  =====  =====  ====================================================
+Port               Dir    Width  Description
+=================  =====  =====  ====================================================
+``clk``            in     1      Clock, 400 MHz
+``rst_n``          in     1      Asynchronous reset, active low, released through a
+                                 two-flop synchronizer
+``s_axis_tvalid``  in     1      Input beat valid
+``s_axis_tready``  out    1      High whenever the engine is out of both resets and
+                                 ``CTRL.ENABLE`` is set; the source is never stalled
+``s_axis_tdata``   in     256    Eight samples per polarization, see below
+``s_axis_tuser``   in     1      Frame start
+``s_axis_tlast``   in     1      Last beat of a stream
+``m_axis_tvalid``  out    1      Output beat valid; there is no ``tready``
+``m_axis_tdata``   out    160    Four symbols per polarization, see below
+``m_axis_tuser``   out    4      Per-beat flags, see below
+``m_axis_tlast``   out    1      Output of the input beat that carried ``tlast``
+``psel``           in     1      APB select
+``penable``        in     1      APB enable
+``pwrite``         in     1      APB write
+``paddr``          in     16     APB byte address; bits 1:0 are ignored
+``pwdata``         in     32     APB write data
+``prdata``         out    32     APB read data
+``pready``         out    1      APB ready; low inserts wait states
+``pslverr``        out    1      APB error, valid with ``pready``
+``irq``            out    1      Level interrupt, ``ERR & IRQ_EN`` not zero
+=================  =====  =====  ====================================================
+
+An input transfer happens in a cycle with ``s_axis_tvalid`` and
+``s_axis_tready`` high. This cycle is the beat's arrival cycle.
+
+Test-chip build (``bnq_tc_top``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The test-chip build has the ports of ``bnq_top`` and a 64-bit AXI4 slave with
+the usual five channels (``s_axi_aw*``, ``s_axi_w*``, ``s_axi_b*``,
+``s_axi_ar*``, ``s_axi_r*``; 20-bit addresses, 4-bit IDs, ``awlen`` and
+``arlen`` of 8 bits, ``awburst`` and ``arburst`` with FIXED, INCR and WRAP,
+``wstrb``). The engine's ``s_axis`` and ``m_axis`` are then driven from the
+playback memory and into the capture memory as described under `Test-chip
+build`_. The stream ports stay and are used when playback is off.
+
+Beat formats
+------------
+
+Values are two's complement. Time runs from sample or symbol 0 upward.
+
+Input ``s_axis_tdata``
+  Sample ``k`` (0 to 7) occupies bits ``32k+31:32k``: X I in ``[7:0]``, X Q in
+  ``[15:8]``, Y I in ``[23:16]``, Y Q in ``[31:24]`` of that field. A beat
+  carries four symbols at two samples per symbol. Sample ``2i`` of a beat is
+  the symbol instant of the beat's symbol ``i``.
+
+Output ``m_axis_tdata``
+  Symbol ``i`` (0 to 3) occupies bits ``40i+39:40i``: X I in ``[9:0]``, X Q in
+  ``[19:10]``, Y I in ``[29:20]``, Y Q in ``[39:30]`` of that field. Output
+  beat ``n`` of a stream holds the symbols of input beat ``n``.
+
+Output ``m_axis_tuser``
+
+=====  ==============  ========================================================
+Bit    Name            Meaning
+=====  ==============  ========================================================
+0      ``SOF``         The input beat carried frame start
+1      ``SAT``         At least one value of the beat was clipped by the final
+                       requantization
+2      ``SLIP``        A slot of the beat raised the cycle-slip flag on either
+                       polarization
+3      ``NOCORR``      At least one symbol of the beat carries no MLP correction
+=====  ==============  ========================================================
+
+Rate modes and the slot stream
+------------------------------
+
+``MODE.RATE`` selects how many symbols per polarization the engine handles in
+one clock: S = 4, 2 or 1 (1.6, 0.8 or 0.4 GBd at 400 MHz). The datapath moves
+at most one slot per clock. A slot holds S consecutive symbols (2S samples) of
+each polarization. An input beat is cut into 4/S slots: slot ``q`` of a beat
+holds samples ``2Sq`` to ``2Sq+2S-1``.
+
+Input buffer and overrun
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The input holds at most two beats: the beat being cut into slots and one
+waiting beat. Cutting takes 4/S clocks, one slot per clock, and starts in the
+cycle after the beat arrives at the earliest. A beat that arrives while both
+places are occupied is an overrun:
+
+- normally the arriving beat is dropped;
+- when the arriving beat carries frame start, it replaces the waiting beat,
+  and the waiting beat is the one dropped.
+
+Each dropped beat increments ``CNT_OVERRUN`` and sets ``ERR.OVERRUN``. A
+dropped beat produces no output and is invisible to every algorithm. The
+replacement rule keeps a commit from waiting forever when every frame start
+would otherwise meet a full buffer.
+
+In mode 4 one beat per clock never overruns. After a frame start that raises
+the rate, the first beat of the faster mode must arrive no earlier than 4/S_old
+clocks after the last beat of the old mode, because that beat still occupies
+the cutter. An earlier beat can overrun.
+
+Streams, segments and drain
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A stream is the sequence of accepted beats from a stream start to a beat with
+``tlast``. A stream starts with the first accepted beat after ``rst_n``, after
+the datapath reset, or after a ``tlast`` beat. That beat should carry frame
+start. It starts the stream whether or not it does.
+
+A ``tlast`` is honoured only on a beat that brings the current segment (see
+below) to at least 16 beats. A ``tlast`` on an earlier beat is ignored (the
+stream goes on), ``CNT_SHORT`` increments and ``ERR.SHORT`` is set. Beats are
+counted when they arrive, and a beat dropped by an overrun does not count.
+
+A segment is a run of data slots with one stream and one epoch. A new segment
+starts at every stream start and at every epoch boundary. Every window
+(MIMO taps, BPS window, MLP window) uses only values of its own segment:
+positions that hold values of another segment, or lie before the first or
+after the last slot of the segment, contribute zero as stated for each unit.
+The output is therefore independent of gaps, of the timing of the next stream,
+and of whether it has arrived.
+
+After a ``tlast`` beat the engine drains its windows without waiting for the
+next stream. This is internal and produces no output beats of its own.
+
+Latency and release
+~~~~~~~~~~~~~~~~~~~
+
+Every output beat leaves exactly L = 128 cycles after its input beat arrived:
+an input beat that arrives in cycle ``t`` gives ``m_axis_tvalid`` high with its
+output in cycle ``t+128``. L is the same in every mode, for every setting and
+for every network shape. It is readable in ``LATENCY``.
+
+L holds for any source that keeps up a minimum fraction of the mode rate over
+every window of 64 beats:
+
+=====  ==================================  =========================
+Mode   Mode rate                           Minimum source rate
+=====  ==================================  =========================
+4      1 beat per clock                    1 beat in 4 clocks
+2      1 beat in 2 clocks                  1 beat in 4 clocks
+1      1 beat in 4 clocks                  5 beats in 24 clocks
+=====  ==================================  =========================
+
+A source below the minimum can make an output beat late. A late beat leaves as
+soon as it is ready. It increments ``CNT_LATE`` and sets ``ERR.LATE``. Later
+beats keep their own release times but never leave before an earlier beat.
+The last beats of a stream leave on time after ``tlast`` whatever follows.
+
+Output ``m_axis_tlast`` is high on the output of the ``tlast`` input beat.
+
+Arithmetic conventions
+----------------------
+
+These rules hold at every step below.
+
+- ``x >>> s`` is an arithmetic shift right (floor division by 2^s).
+- ``rnd(x, s)`` is ``(x + 2^(s-1)) >>> s`` for ``s > 0`` and ``x`` for
+  ``s = 0`` (round half up).
+- ``sat_w(x)`` clamps ``x`` to the two's complement range of ``w`` bits,
+  ``[-2^(w-1), 2^(w-1)-1]``. Every ``sat`` below is a requantization point.
+  Each clipped real value (an I or a Q counts as one) increments the point's
+  counter ``CNT_SAT[p]``, and sets ``ERR.SAT``. Nothing else saturates, and
+  no accumulator wraps.
+- ``clamp(x, lo, hi)`` on loop state (AGC gain, tap accumulators, NCO
+  frequency) is counted in ``CNT_SAT[LOOP]``, once per clamped real value.
+- Phases are modular: ``PH16`` has 2 pi = 2^16 and ``PH24`` has 2 pi = 2^24.
+  Their sums wrap by design.
+- ``TRIG`` is a 1024-entry table: ``COS[k] = round(2047 cos(2 pi k / 1024))``
+  and ``SIN[k] = round(2047 sin(2 pi k / 1024))``, with round half away from
+  zero. ``rot(z, k) = (rnd(zr COS[k] - zi SIN[k], 11), rnd(zr SIN[k] + zi
+  COS[k], 11))`` rotates ``z`` by ``+2 pi k / 1024``. ``derot(z, k)`` rotates
+  by ``-2 pi k / 1024``: ``(rnd(zr COS[k] + zi SIN[k], 11), rnd(zi COS[k] -
+  zr SIN[k], 11))``. The index of a PH16 phase ``p`` is ``p >> 6``, and of a
+  PH24 phase ``p >> 14``.
+- ``angle(z)`` is the CORDIC below, giving a PH16 value. With ``x = zr``,
+  ``y = zi`` as 16-bit signed values: if ``x < 0`` then ``x, y = -x, -y`` and
+  ``a = 32768``, else ``a = 0``. Then for ``i = 0`` to 11, with ``T = [8192,
+  4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5]``: if ``y >= 0`` then
+  ``x, y, a = x + (y >>> i), y - (x >>> i), a + T[i]``, else ``x, y, a = x -
+  (y >>> i), y + (x >>> i), a - T[i]``. The result is ``a mod 2^16``.
+- ``slice(u)`` decides one component for a format with ``M`` levels per
+  dimension (QPSK 2, 16QAM 4, 64QAM 8) and unit ``A = 2^DEC_SHIFT``:
+  ``slice(u) = A * clamp(2 (u >>> (DEC_SHIFT+1)) + 1, -(M-1), M-1)``. A
+  decision is never a saturation event.
+
+Settings, commit and epochs
+---------------------------
+
+Software writes the shadow registers (``MODE`` to ``OUTP``, and the taps) and
+then writes ``COMMIT.GO``. The commit is checked at once against the shadow
+values and the bank shapes:
+
+==========================================  ====================================
+Check                                       Error bit when it fails
+==========================================  ====================================
+every field in its legal range (table)      ``ERR.CMT_RANGE``
+MLP cost of the bank to be active within    ``ERR.CMT_BUDGET``
+the new mode's budget
+no epoch change in flight (``STATUS.BUSY``)  ``ERR.CMT_BUSY``
+==========================================  ====================================
+
+A refused commit changes nothing but its error bit. An accepted commit copies
+every shadow setting, together with ``COMMIT.RESTART``, into a pending set. The
+checks are made on exactly that set. Shadow writes made after acceptance belong
+to the next commit. The tap registers are locked from acceptance until
+``STATUS.BUSY`` falls: writes to them get ``PSLVERR`` and change nothing.
+
+The pending set lands on the first beat with frame start that arrives in a
+cycle after the acceptance and is not dropped, provided that beat starts a
+stream or at least 16 beats of the current segment arrived before it
+(otherwise on the next frame start that meets this). These two rules keep
+every segment at least 64 symbols long, so no window ever spans more than two
+segments.
+The first slot of that beat opens a new epoch. Every unit uses the new settings
+from exactly that slot, so no symbol is computed with a mix of two sets.
+
+``STATUS.BUSY`` is set from acceptance. It falls in the cycle after the
+output beat that completes the epoch change has left: the beat of the boundary
+when the MLP does not reload, or the beat holding the last slot of the K window
+when it does. While it is set, a further commit is refused.
+
+At the first slot of every epoch each feedback loop (AGC, taps, NCO) drops its
+partial block and any update it has computed but not yet applied. With
+``RESTART`` set, each loop also reloads its state: AGC gain from ``AGC.INIT``,
+taps from the tap registers, NCO phase 0 and frequency from ``NCO_F0``, and the
+adaptation returns to CMA (or RDE). The BPS unwrapping restarts too.
+
+Weight banks and the K window
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+There are two weight banks, each with its shape registers. ``OUTP.MLP_EN`` and
+``OUTP.MLP_BANK`` of the pending set say which bank runs. The MLP array holds
+one copy of the network. It reloads at an epoch boundary when the MLP is
+enabled in the new set and either the bank differs from the loaded one, the
+mode changes, or nothing is loaded. A reload takes the array out of service
+for exactly K = 128 data slots from the boundary slot. Those symbols get no
+correction, and their beats carry ``NOCORR``.
+
+A bank is writable over APB only when it is neither active (enabled and
+loaded, or named by the current set) nor named by a pending commit. Writes to
+such a bank, its words or its shape registers get ``PSLVERR`` and change
+nothing. The shape that was checked at commit is therefore the shape that is
+loaded. Reads of either bank are always allowed.
+
+Resets
+~~~~~~
+
+``rst_n`` clears everything: registers to their reset values, counters, error
+bits, both banks' shape registers, every datapath state. The bank memories keep
+their contents but no bank is loaded, and ``OUTP.MLP_EN`` is 0, so no
+correction is added until a commit enables a bank. While ``rst_n`` or its
+synchronizer is active, ``s_axis_tready`` is low and APB transfers wait with
+``pready`` low. An APB access in the first cycle after ``rst_n`` rises waits
+until the synchronizer releases (two cycles) and then completes normally.
+
+``CTRL.DP_RESET`` is the datapath reset. While it is 1, every slot in flight,
+every window, every loop state, the input buffer and the release buffer are
+cleared, and ``s_axis_tready`` is low. From the cycle after the write that sets
+it, ``m_axis_tvalid`` stays low until new beats have come through, so beats
+whose release time is not yet reached are lost. Registers, counters, error
+bits, banks and the APB port keep working. When ``DP_RESET`` returns to 0:
+
+- the current epoch's settings stay in force; an epoch that had already landed
+  is current in every unit;
+- every loop starts as with ``RESTART``;
+- if the MLP is enabled, the active bank is reloaded under the K window
+  counted from the first data slot, and ``STATUS.BUSY`` stays set until that
+  window's last beat has left; otherwise ``BUSY`` falls at once;
+- a commit still waiting for its frame start stays pending and lands as usual;
+- the next beat starts a new stream.
+
+The first beat after ``DP_RESET`` returns to 0 can arrive in the next cycle.
+
+AGC
+---
+
+Each polarization has a gain ``g`` (16 bits, unsigned, 1.0 = 256). An input
+sample ``x`` (I and Q, 8 bits) becomes ``y = sat10(rnd(x g, 8))``
+(point ``AGC``).
+
+The AGC measures blocks of 64 samples per polarization, counted in data slots
+from the epoch's first slot (8, 16 or 32 slots by mode). For each block the
+power sum ``P = sum (yI^2 + yQ^2)`` over its 64 output samples is taken. At the
+end of block ``b``:
+
+- ``err = AGC_TARGET - (P >>> 6)``;
+- the gain in use for block ``b+1`` becomes ``g_pend``;
+- ``g_pend = clamp(g_pend + (err >>> AGC.SHIFT), 0, 65535)`` (counted as
+  ``LOOP``), only when ``AGC.EN`` is set.
+
+So the update from block ``b`` is used from block ``b+2``. At an epoch start
+the partial block is dropped and ``g_pend`` is set to the gain in use. Both
+start at ``AGC.INIT`` after either reset and at a ``RESTART``.
+
+MIMO equalizer
+--------------
+
+The equalizer has four filters of 15 complex taps (``h_xx``, ``h_xy``,
+``h_yx``, ``h_yy``; 12-bit I and Q, 1.0 = 1024). ``h_qp`` feeds output
+polarization ``q`` from input polarization ``p``. With ``T = EQ.NTAPS`` (odd,
+3 to 15), only taps ``k`` with ``|k - 7| <= (T-1)/2`` are used. The others are
+zero in the datapath and are never adapted. For symbol ``m`` of the segment,
+with ``x_p[n]`` the AGC output samples (``x_p[n] = 0`` outside the segment):
+
+``acc_q = sum_p sum_k h_qp[k] x_p[2m + 7 - k]`` (complex),
+``y_q[m] = sat12(rnd(acc_q, 10))`` (point ``MIMO``).
+
+Every symbol of one slot uses the same taps. Tap updates land between slots.
+
+Adaptation
+----------
+
+Adaptation works on gradient blocks of ``B = 2^(EQ.ADAPT_BLK + 5)`` data slots
+(32 to 256), counted from the epoch's first slot at the MIMO. Each slot
+contributes its first symbol (lane 0, symbol ``m = jS`` of slot ``j``). For that
+symbol and each output polarization ``q``:
+
+- CMA (QPSK, or before the switch to DD for any format): ``r = |y_q|^2``,
+  ``e_q = sat16(rnd(y_q (CMA_R - r), 2 DEC_SHIFT - 2))`` (point ``ERR``).
+- RDE (16QAM and 64QAM before the switch): as CMA, with ``CMA_R`` replaced by
+  the ring radius ``c A^2`` nearest to ``r``, where ``c`` runs over 2, 10, 18
+  (16QAM) or 2, 10, 18, 26, 34, 50, 58, 74, 98 (64QAM); a tie takes the smaller
+  ring.
+- DD-LMS (after the switch): ``e_q = sat16(d_q - y_q)``, where ``d_q`` is the
+  decision of the symbol rotated back into the MIMO output frame (see carrier
+  recovery).
+
+The block gradient is ``G_qp[k] = sum e_q conj(x_p[2m + 7 - k])`` over the
+block. At the end of block ``b`` each used tap accumulator (28 bits, tap =
+``acc >>> 16``) takes ``acc = clamp(acc + (G >>> mu), -2^27, 2^27 - 1)`` with
+``mu = EQ.MU_CMA`` or ``EQ.MU_DD``, and the new taps are used from the first
+slot of block ``b+2``. When ``EQ.ADAPT_EN`` is 0 the taps are frozen. A
+``RESTART``, either reset, or an epoch start loads or keeps taps as stated under
+epochs; a loaded tap sets its accumulator to ``tap << 16``.
+
+Switch to DD
+  With ``DD.EN`` set, each block also sums ``|d_q - y_q|^2`` over both
+  polarizations. When that sum shifted right by ``log2(B)`` is below
+  ``DD.THR`` for ``DD.HOLD`` consecutive blocks, adaptation uses DD from the
+  next block on, and ``STATUS.DD`` is set. It stays in DD until a ``RESTART``
+  or a reset. DD requires ``B >= 128``.
+
+Polarization singularity
+  With ``SING.EN`` set, at each block end the unit computes
+  ``C = sum_k (h_xx[k] conj(h_yx[k]) + h_xy[k] conj(h_yy[k]))``,
+  ``Px = sum_k (|h_xx[k]|^2 + |h_xy[k]|^2)`` and ``Py`` likewise for the Y taps.
+  When ``16 |C|^2 >= SING.THR Px Py`` with ``Px Py`` not zero, both outputs
+  have locked to one tributary. The Y taps are then rebuilt as the orthogonal
+  complement of the X taps, ``h_yx[k] = -conj(h_xy[14-k])`` and ``h_yy[k] =
+  conj(h_xx[14-k])``, in place of that block's Y update, on the same schedule.
+  ``CNT_SING`` increments and ``ERR.SING`` is set.
+
+Carrier recovery
+----------------
+
+NCO
+~~~
+
+The NCO keeps a PH24 phase ``theta`` and a frequency ``F`` (24 bits signed, per
+symbol). Lane ``i`` of slot ``j`` is derotated by ``theta_j + i F_j``:
+``z = sat12(derot(y, (theta_j + i F_j) >> 14))`` (point ``NCO``). Between
+data slots, ``theta_(j+1) = theta_j + S F_j`` with the S of slot ``j``.
+
+Frequency detector
+  For each data symbol ``m`` with a predecessor ``m-1`` in the same segment,
+  ``a_m = (angle(z_m) << 2) mod 2^16`` (the fourth power) and ``D_m`` is
+  ``a_m - a_(m-1)`` taken as a 16-bit signed value. Pairs are summed over both
+  polarizations into ``E`` for each frequency block of ``2^(CPR.FD_BLK + 5)``
+  data slots (32 to 8192, counted from the epoch's first slot). 16QAM and
+  64QAM use the decision-aided detector instead: ``a_m = angle(z_m) -
+  angle(d'_m)``, with ``d'_m`` the decision of symbol ``m`` rotated back by the
+  BPS phase, and require a block of at least 128 slots.
+
+Loop
+  At the end of frequency block ``b``, with ``CPR.FD_EN`` set, the update is
+  computed as ``F' = clamp(F + ((64 E) >>> FD_KI), -2^23, 2^23 - 1)`` (counted
+  as ``LOOP``) and a phase step ``(64 E) >>> FD_KP``. Both apply at the first
+  slot of block ``b+2``: that slot uses ``F'`` and has the step added to its
+  ``theta``.
+
+Blind phase search
+~~~~~~~~~~~~~~~~~~
+
+BPS runs separately on each polarization. The P test phases (``CPR.BPS_P``:
+16, 32 or 64) are the PH16 values ``phi_b = b (16384 / P) - 8192``,
+``b = 0..P-1``, spanning ``[-pi/4, pi/4)``. For each symbol ``z`` of a data slot
+and each test phase:
+
+- ``w = rot(z, phi_b >> 6)`` (no saturation; it fits 13 bits);
+- ``e = w - (slice(wr), slice(wi))``;
+- ``dist = min((er^2 + ei^2) >> (2 DEC_SHIFT - 6), 1023)``.
+
+The slot sum ``s_j[b]`` adds ``dist`` over the S symbols of slot ``j``. With
+the window length N (``CPR.BPS_N``: 8, 16, 32 or 64 symbols), the window of slot
+``j`` is the slots ``j - N/(2S) + 1`` to ``j + N/(2S)`` of the same segment.
+Its sum ``W_j[b]`` adds ``s`` over those slots. The estimate of slot ``j`` is
+``phi_j = phi_(b*)`` with ``b*`` the smallest index that minimizes
+``W_j[b]``. All S symbols of the slot share it.
+
+Unwrapping and slip
+  ``U`` is a PH16 phase per polarization. On the first data slot of a segment
+  that starts a stream, after a reset and at a ``RESTART``, ``U = phi_j``.
+  Otherwise ``delta = ((phi_j - phi_(j-1) + 8192) mod 16384) - 8192`` and
+  ``U = U + delta``. When ``|delta| >= SLIP.THR`` the slot raises the slip
+  flag for that polarization, which sets ``tuser.SLIP`` on its beat,
+  increments ``CNT_SLIP_X`` or ``CNT_SLIP_Y`` and sets ``ERR.SLIP``.
+
+Output and feedback
+  ``v = sat12(rot(z, U >> 6))`` (point ``CPR``) is the linear symbol, and
+  ``d = (slice(vr), slice(vi))`` its decision. For lane 0 of each slot the
+  decision rotated back into the MIMO frame, ``d_q = rot(derot(d,
+  U >> 6), (theta_j) >> 14)``, feeds DD-LMS. ``d'_m = derot(d, U >> 6)``
+  feeds the decision-aided frequency detector.
+
+MLP post-equalizer
+------------------
+
+Shape
+~~~~~
+
+A bank's shape registers give the window ``W`` (3, 5, 7 or 9 symbols), the
+number of hidden layers ``NL`` (1 to 3), the hidden widths ``H1..H3`` (4 to
+32), a shift per layer, an activation per hidden layer (ReLU or hard-tanh) and
+the input shift. Layer 1 has fan-in ``F = 4W``: position ``s`` of the window
+(``s = 0`` oldest, symbol ``m - (W-1)/2 + s``) gives inputs ``4s`` to ``4s+3``
+in the order X I, X Q, Y I, Y Q. Each hidden layer feeds the next, and the
+output layer has four neurons: the corrections to X I, X Q, Y I and Y Q.
+
+Cost rule
+  The array is built of 4x4 tiles. A layer of fan-in F and width H occupies
+  ``ceil(F/4) ceil(H/4)`` tiles of 16 MACs. A shape costs ``16 sum_l
+  ceil(F_l/4) ceil(H_l/4)`` MACs, counting every layer including the output
+  layer. The commit is refused when the cost exceeds the budget of the mode
+  (384, 768 or 1,536 MACs for modes 4, 2 and 1). Widths that are multiples of
+  4 cost exactly their weight count. Note that this is a deviation from a plain
+  weight count: a hidden width that is not a multiple of 4 is rounded up and
+  costs the padded MACs, so some shapes whose weight count is within budget are
+  refused. A mapping that charges only the weights would need a select of about
+  132 inputs in front of each MAC, so the tile rule was kept.
+
+Arithmetic
+~~~~~~~~~~
+
+- Input: ``q = sat8(rnd(v, INSH))`` for each component of each window symbol
+  (point ``MLP_IN``), and 0 for positions outside the segment.
+- Hidden layer ``l``: ``a_h = act(sat8(rnd(sum_f w_hf a_f + bias_h, SH_l)))``
+  (point ``MLP_HID``), where the sum is exact in 32 bits. ReLU gives
+  ``max(a, 0)``. Hard-tanh gives ``clamp(a, -64, 64)`` with 1.0 = 64.
+- Output: ``c = sat12(rnd(sum_f w_hf a_f + bias_h, SHO))`` (point ``MLP_OUT``).
+- Padded neurons (``h >= H``) give 0 whatever the bank holds, so they add
+  nothing to the next layer.
+
+Input saturation of a symbol is counted once per component, when that symbol is
+the window centre and gets a correction.
+
+Bank layout
+  A bank is 64 words of 256 bits. Tiles are stored in order of layer, then
+  group ``c`` (neurons ``4c`` to ``4c+3``), then chunk ``r`` (inputs ``4r`` to
+  ``4r+3``). Tile ``t`` fills bits ``128(t mod 2) + 127 : 128(t mod 2)`` of
+  word ``t >> 1``, and its byte ``4o + i`` holds the INT8 weight from input
+  ``4r+i`` to neuron ``4c+o``. Biases start at word 48: bias ``h`` of layer
+  slot ``k`` (0 to 2 for hidden layers 1 to 3, 3 for the output layer) is
+  element ``32k + h``, held in bits ``[23:0]`` of the 32-bit lane
+  ``(32k+h) mod 8`` of word ``48 + ((32k+h) >> 3)``. Bits ``[31:24]`` are
+  ignored.
+
+Correction
+  The corrected symbol is ``v + c``. Where no correction applies (MLP disabled,
+  nothing loaded, or the K window) ``c = 0`` and the beat carries ``NOCORR``.
+
+Output
+------
+
+Each component of ``v + c`` becomes ``o = sat10(rnd(v + c, OUTP.SHIFT))``
+(point ``OUT``), and a clip sets ``tuser.SAT`` on the beat.
+
+Registers
+---------
+
+All registers are 32 bits. Unlisted bits read 0 and ignore writes. An access to
+an unmapped address gets ``PSLVERR``, returns 0 and has no effect, and sets
+``ERR.APB``. Reads take one wait state, bank writes take several (a bank write
+is a read-modify-write of one 256-bit word).
+
+Control and status
+~~~~~~~~~~~~~~~~~~
+
+========  ============  ======  ========  ============================================
+Offset    Name          Access  Reset     Fields
+========  ============  ======  ========  ============================================
+0x000     ``ID``        RO      0x424E5101
+0x004     ``CTRL``      RW      0         [0] ENABLE, [1] DP_RESET, [2] CNT_CLEAR
+                                          (write 1, self-clearing, reads 0), [3] SNAP
+0x008     ``COMMIT``    WO      \-        [0] GO, [1] RESTART; reads 0
+0x00C     ``STATUS``    RO      0         [0] BUSY, [1] PENDING, [2] EPOCH, [3]
+                                          MLP_LOADED, [4] ACTIVE_BANK, [5] DD, [6]
+                                          DP_RESET
+0x010     ``ERR``       W1C     0         [0] OVERRUN, [1] LATE, [2] CMT_RANGE, [3]
+                                          CMT_BUDGET, [4] CMT_BUSY, [5] SAT, [6] SLIP,
+                                          [7] SING, [8] SHORT, [9] APB
+0x014     ``IRQ_EN``    RW      0         one enable per ``ERR`` bit
+0x018     ``LATENCY``   RO      128       L in cycles
+========  ============  ======  ========  ============================================
+
+Shadow settings
+~~~~~~~~~~~~~~~
+
+Reads return the shadow value. Legal ranges are checked at commit.
+
+========  ===============  ===========================================  ====================  =====================
+Offset    Name             Fields                                       Reset                 Legal
+========  ===============  ===========================================  ====================  =====================
+0x020     ``MODE``         [1:0] RATE, [5:4] FMT                        RATE 0, FMT 0         RATE 0..2, FMT 0..2
+0x024     ``AGC``          [0] EN, [7:4] SHIFT, [31:16] INIT            EN 1, SHIFT 8,        any
+                                                                        INIT 256
+0x028     ``AGC_TARGET``   [15:0]                                       32768                 any
+0x02C     ``EQ``           [3:0] NTAPS, [4] ADAPT_EN, [10:8]            NTAPS 15, others 0    NTAPS odd 3..15,
+                           ADAPT_BLK, [20:16] MU_CMA, [28:24] MU_DD     but MU 20             ADAPT_BLK 0..3
+0x030     ``CMA_R``        [23:0]                                       32768                 any
+0x034     ``DD``           [0] EN, [7:4] HOLD, [31:16] THR              0                     EN needs ADAPT_BLK >= 2
+0x038     ``SING``         [0] EN, [7:4] THR                            THR 14                any
+0x03C     ``CPR``          [1:0] BPS_P, [5:4] BPS_N, [11:8] DEC_SHIFT,  P 1, N 2, DEC 7,      P 0..2, DEC 5..9
+                           [12] FD_EN, [18:16] FD_BLK, [24:20] FD_KI,   KI 16, KP 31          (QPSK), 5..8 (16QAM),
+                           [29:25] FD_KP                                                      5..7 (64QAM); QAM
+                                                                                              with FD_EN needs
+                                                                                              FD_BLK >= 2
+0x040     ``SLIP``         [15:0] THR                                   0x1C00                any
+0x044     ``NCO_F0``       [23:0] initial frequency, signed             0                     any
+0x048     ``OUTP``         [1:0] SHIFT, [8] MLP_EN, [9] MLP_BANK        SHIFT 2               any; MLP_EN needs a
+                                                                                              legal shape in the bank
+========  ===============  ===========================================  ====================  =====================
+
+``BPS_P`` codes 0, 1, 2 give 16, 32, 64 phases. ``BPS_N`` codes 0 to 3 give 8 to
+64 symbols.
+
+Bank shapes
+~~~~~~~~~~~
+
+Bank ``b`` has ``SHAPE0`` at ``0x080 + 0x10 b`` and ``SHAPE1`` at
+``0x084 + 0x10 b``, both RW with reset 0, writable only when the bank is.
+
+==========  ==================================================================
+Register    Fields
+==========  ==================================================================
+SHAPE0      [3:0] WIN (3, 5, 7, 9), [5:4] NL (1..3), [13:8] H1, [21:16] H2,
+            [29:24] H3 (4..32 each, used up to NL)
+SHAPE1      [4:0] SH1, [9:5] SH2, [14:10] SH3, [19:15] SHO, [22:20] ACT (bit
+            ``l-1`` set: hard-tanh for hidden layer ``l``), [27:24] INSH
+==========  ==================================================================
+
+A shape with a field out of range is refused at commit with ``ERR.CMT_RANGE``
+when the commit would make that bank active.
+
+Counters
+~~~~~~~~
+
+Counters are 32 bits, read only, saturate at 2^32 - 1, and clear on
+``CTRL.CNT_CLEAR`` and ``rst_n`` only.
+
+========  ======================  ==============================================
+Offset    Name                    Counts
+========  ======================  ==============================================
+0x100     ``CNT_OVERRUN``         dropped input beats
+0x104     ``CNT_LATE``            late output beats
+0x108     ``CNT_SLIP_X``          slots with the X slip flag
+0x10C     ``CNT_SLIP_Y``          slots with the Y slip flag
+0x110     ``CNT_SING``            singularity rebuilds
+0x114     ``CNT_SHORT``           ignored ``tlast``
+0x118     ``CNT_BEATS_IN``        accepted input beats, dropped ones included
+0x11C     ``CNT_BEATS_OUT``       output beats
+0x120     ``CNT_SAT[0..9]``       clipped values at AGC, MIMO, NCO, CPR, ERR,
+                                  LOOP, MLP_IN, MLP_HID, MLP_OUT, OUT, at
+                                  ``0x120 + 4p``
+========  ======================  ==============================================
+
+Taps and banks
+~~~~~~~~~~~~~~
+
+==================  ======  ====================================================
+Offset              Access  Contents
+==================  ======  ====================================================
+0x400 + 4(16f + k)  RW      Shadow tap ``k`` (0..14) of filter ``f`` (0 XX, 1 XY,
+                            2 YX, 3 YY): [11:0] I, [27:16] Q. Reset: 1024 at
+                            XX and YY tap 7, else 0. Locked while ``BUSY``.
+0x600 + 4(16f + k)  RO      Tap snapshot, same layout, frozen by ``CTRL.SNAP``
+0x1000 + 0x800 b    RW      Bank ``b``: word ``w`` lane ``i`` at ``32 w + 4 i``
+  + 32 w + 4 i
+==================  ======  ====================================================
+
+Requests that meet
+------------------
+
+=========================================================  ========================================
+Case                                                       Outcome
+=========================================================  ========================================
+Shadow write after a commit is accepted                    Goes to the next commit
+Tap write while ``BUSY``                                   ``PSLVERR``, no effect
+Commit while ``BUSY``                                      Refused, ``ERR.CMT_BUSY``
+Commit and a frame start in the same cycle                 The beat does not land the commit
+Bank write to the active or a pending bank                 ``PSLVERR``, no effect
+Bank read while that bank is being loaded                  Waits until the load ends
+Two frame starts compete for a full buffer                 The later replaces the waiting beat
+Counter increment and ``CNT_CLEAR`` in the same cycle      The counter reads 0 afterwards
+Error event and W1C of the same bit in the same cycle      The bit stays set
+``DP_RESET`` and a commit landing in the same cycle        The commit lands; the epoch is current
+=========================================================  ========================================
+
+Test-chip build
+---------------
+
+The test-chip build adds a 64 KiB playback memory, a 64 KiB capture memory and
+a few registers behind the AXI4 slave:
+
+==============  ==================================================================
+AXI address     Contents
+==============  ==================================================================
+0x00000         Playback memory, 2,048 input beats, beat ``n`` at ``32 n``
+0x10000         Capture memory, 2,048 slots of 32 bytes (output beat in
+                ``[159:0]``, ``tuser`` in ``[163:160]``)
+0x20000         ``TC_CTRL``: [0] RUN, [1] CAPTURE, [2] COMPARE, [15:8] LOOPS
+0x20004         ``TC_LEN``: beats to play in one pass
+0x20008         ``TC_SKIP``: symbols excluded at the start of every pass
+0x2000C         ``TC_STATUS``: [0] RUNNING, [1] DONE
+0x20010         ``TC_ERR_X``, 0x20014 ``TC_ERR_Y``: symbol errors
+0x20018         ``TC_COUNT``: symbols compared
+==============  ==================================================================
+
+Playback sends the loaded beats at the mode rate with frame start on the first
+beat of every pass and ``tlast`` on the last beat of the last pass. Capture
+writes output beats in order. In compare mode the capture memory holds the
+reference symbols. During the skip of every pass the comparator scores all four
+quadrant rotations and both polarization assignments and locks the best. It
+also resolves again after a slip flag. Accesses to a memory in use by a run get
+``SLVERR``, and every beat of the burst is answered. A write narrower than a
+word is a read-modify-write.

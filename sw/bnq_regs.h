@@ -1,0 +1,145 @@
+/* Bryozoan-NNEQ register map for software. */
+#ifndef BNQ_REGS_H
+#define BNQ_REGS_H
+
+#define BNQ_ID_VALUE 0x424E5101u
+
+/* control and status */
+#define BNQ_REG_ID 0x0000u
+#define BNQ_REG_CTRL 0x0004u
+#define BNQ_REG_COMMIT 0x0008u
+#define BNQ_REG_STATUS 0x000Cu
+#define BNQ_REG_ERR 0x0010u
+#define BNQ_REG_IRQ_EN 0x0014u
+#define BNQ_REG_LATENCY 0x0018u
+
+#define BNQ_CTRL_ENABLE (1u << 0)
+#define BNQ_CTRL_DP_RESET (1u << 1)
+#define BNQ_CTRL_CNT_CLEAR (1u << 2)
+#define BNQ_CTRL_SNAP (1u << 3)
+
+#define BNQ_COMMIT_GO (1u << 0)
+#define BNQ_COMMIT_RESTART (1u << 1)
+
+#define BNQ_STATUS_BUSY (1u << 0)
+#define BNQ_STATUS_PENDING (1u << 1)
+#define BNQ_STATUS_EPOCH (1u << 2)
+#define BNQ_STATUS_MLP_LOADED (1u << 3)
+#define BNQ_STATUS_ACTIVE_BANK (1u << 4)
+#define BNQ_STATUS_DD (1u << 5)
+#define BNQ_STATUS_DP_RESET (1u << 6)
+
+#define BNQ_ERR_OVERRUN (1u << 0)
+#define BNQ_ERR_LATE (1u << 1)
+#define BNQ_ERR_CMT_RANGE (1u << 2)
+#define BNQ_ERR_CMT_BUDGET (1u << 3)
+#define BNQ_ERR_CMT_BUSY (1u << 4)
+#define BNQ_ERR_SAT (1u << 5)
+#define BNQ_ERR_SLIP (1u << 6)
+#define BNQ_ERR_SING (1u << 7)
+#define BNQ_ERR_SHORT (1u << 8)
+#define BNQ_ERR_APB (1u << 9)
+
+/* shadow settings */
+#define BNQ_REG_MODE 0x0020u
+#define BNQ_MODE_RATE(v) ((v) & 0x3u)
+#define BNQ_MODE_FMT(v) (((v) & 0x3u) << 4)
+#define BNQ_RATE_4 0u
+#define BNQ_RATE_2 1u
+#define BNQ_RATE_1 2u
+#define BNQ_FMT_QPSK 0u
+#define BNQ_FMT_QAM16 1u
+#define BNQ_FMT_QAM64 2u
+
+#define BNQ_REG_AGC 0x0024u
+#define BNQ_AGC_EN (1u << 0)
+#define BNQ_AGC_SHIFT(v) (((v) & 0xFu) << 4)
+#define BNQ_AGC_INIT(v) (((v) & 0xFFFFu) << 16)
+#define BNQ_REG_AGC_TARGET 0x0028u
+
+#define BNQ_REG_EQ 0x002Cu
+#define BNQ_EQ_NTAPS(v) ((v) & 0xFu)
+#define BNQ_EQ_ADAPT_EN (1u << 4)
+#define BNQ_EQ_ADAPT_BLK(v) (((v) & 0x7u) << 8)
+#define BNQ_EQ_MU_CMA(v) (((v) & 0x1Fu) << 16)
+#define BNQ_EQ_MU_DD(v) (((v) & 0x1Fu) << 24)
+
+#define BNQ_REG_CMA_R 0x0030u
+#define BNQ_REG_DD 0x0034u
+#define BNQ_DD_EN (1u << 0)
+#define BNQ_DD_HOLD(v) (((v) & 0xFu) << 4)
+#define BNQ_DD_THR(v) (((v) & 0xFFFFu) << 16)
+#define BNQ_REG_SING 0x0038u
+#define BNQ_SING_EN (1u << 0)
+#define BNQ_SING_THR(v) (((v) & 0xFu) << 4)
+
+#define BNQ_REG_CPR 0x003Cu
+#define BNQ_CPR_BPS_P(v) ((v) & 0x3u)
+#define BNQ_CPR_BPS_N(v) (((v) & 0x3u) << 4)
+#define BNQ_CPR_DEC_SHIFT(v) (((v) & 0xFu) << 8)
+#define BNQ_CPR_FD_EN (1u << 12)
+#define BNQ_CPR_FD_BLK(v) (((v) & 0x7u) << 16)
+#define BNQ_CPR_FD_KI(v) (((v) & 0x1Fu) << 20)
+#define BNQ_CPR_FD_KP(v) (((v) & 0x1Fu) << 25)
+
+#define BNQ_REG_SLIP 0x0040u
+#define BNQ_REG_NCO_F0 0x0044u
+#define BNQ_REG_OUTP 0x0048u
+#define BNQ_OUTP_SHIFT(v) ((v) & 0x3u)
+#define BNQ_OUTP_MLP_EN (1u << 8)
+#define BNQ_OUTP_MLP_BANK(b) (((b) & 0x1u) << 9)
+
+/* bank shapes, bank b */
+#define BNQ_REG_SHAPE0(b) (0x0080u + 0x10u * (b))
+#define BNQ_REG_SHAPE1(b) (0x0084u + 0x10u * (b))
+#define BNQ_SHAPE0_WIN(v) ((v) & 0xFu)
+#define BNQ_SHAPE0_NL(v) (((v) & 0x3u) << 4)
+#define BNQ_SHAPE0_H1(v) (((v) & 0x3Fu) << 8)
+#define BNQ_SHAPE0_H2(v) (((v) & 0x3Fu) << 16)
+#define BNQ_SHAPE0_H3(v) (((v) & 0x3Fu) << 24)
+#define BNQ_SHAPE1_SH1(v) ((v) & 0x1Fu)
+#define BNQ_SHAPE1_SH2(v) (((v) & 0x1Fu) << 5)
+#define BNQ_SHAPE1_SH3(v) (((v) & 0x1Fu) << 10)
+#define BNQ_SHAPE1_SHO(v) (((v) & 0x1Fu) << 15)
+#define BNQ_SHAPE1_ACT(v) (((v) & 0x7u) << 20)
+#define BNQ_SHAPE1_INSH(v) (((v) & 0xFu) << 24)
+
+/* counters */
+#define BNQ_REG_CNT_OVERRUN 0x0100u
+#define BNQ_REG_CNT_LATE 0x0104u
+#define BNQ_REG_CNT_SLIP_X 0x0108u
+#define BNQ_REG_CNT_SLIP_Y 0x010Cu
+#define BNQ_REG_CNT_SING 0x0110u
+#define BNQ_REG_CNT_SHORT 0x0114u
+#define BNQ_REG_CNT_BEATS_IN 0x0118u
+#define BNQ_REG_CNT_BEATS_OUT 0x011Cu
+#define BNQ_REG_CNT_SAT(i) (0x0120u + 4u * (i))
+#define BNQ_SP_AGC 0
+#define BNQ_SP_MIMO 1
+#define BNQ_SP_NCO 2
+#define BNQ_SP_CPR 3
+#define BNQ_SP_ERR 4
+#define BNQ_SP_LOOP 5
+#define BNQ_SP_MLP_IN 6
+#define BNQ_SP_MLP_HID 7
+#define BNQ_SP_MLP_OUT 8
+#define BNQ_SP_OUT 9
+#define BNQ_SP_N 10
+
+/* monitor estimates */
+#define BNQ_REG_EVM_X 0x0180u
+#define BNQ_REG_EVM_Y 0x0184u
+#define BNQ_REG_SIG_X 0x0188u
+#define BNQ_REG_SIG_Y 0x018Cu
+
+/* taps: filter f (0 XX, 1 XY, 2 YX, 3 YY), tap k */
+#define BNQ_REG_TAP(f, k) (0x0400u + 4u * (16u * (f) + (k)))
+#define BNQ_REG_TAP_SNAP(f, k) (0x0600u + 4u * (16u * (f) + (k)))
+#define BNQ_TAP_VALUE(i, q) (((unsigned)(i) & 0xFFFu) | (((unsigned)(q) & 0xFFFu) << 16))
+
+/* weight banks: bank b, 256-bit word w, 32-bit lane i */
+#define BNQ_REG_BANK(b, w, i) (0x1000u + 0x800u * (b) + 32u * (w) + 4u * (i))
+#define BNQ_BANK_WORDS 64
+#define BNQ_BIAS_BASE 48
+
+#endif
