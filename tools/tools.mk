@@ -1,0 +1,72 @@
+# LIBRARIES
+ASAP7_DIR ?= $(FLOW_HOME)/platforms/asap7
+ASAP7_LIB_DIR = $(ASAP7_DIR)/lib/NLDM
+ASAP7_SLOW_LIBS = \
+	$(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+	$(ASAP7_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+	$(ASAP7_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+	$(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+	$(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+ASAP7_MACROS = $(basename $(notdir $(shell cat $(MACROS_F))))
+ASAP7_MACRO_LIBS = $(foreach macro,$(ASAP7_MACROS),$(ASAP7_LIB_DIR)/$(macro).lib)
+
+# SIMULATION
+# C include folders go in SIM_FLAGS as --c-include DIR, and defines as +define+NAME=VALUE.
+# $(call SIM_RUN,file list,C sources,top,seed,plusargs,random start modules)
+SIM_FLAGS ?=
+SIM_RUN = poppy sim --timescale 1ns/1ps $(SIM_FLAGS) -f $(1) $(2) --top $(3) --seed $(4) \
+	$(if $(strip $(6)),--two-state=random:$(4) $(addprefix --two-state-module ,$(6))) $(5)
+
+# SYNTHESIS LINT
+# Macro models are read as trusted black boxes so that only their pins count.
+# $(call SYN_LINT,top,file list)
+SYN_LINT = gatesyn lint --top $(1) --rules chip --no-latches \
+	$(foreach model,$(shell cat $(MACROS_F)),--ours $(model) --blackbox $(basename $(notdir $(model)))) \
+	-f $(2)
+
+# SYNTHESIS
+# The standard cell libraries come first because the first Liberty file sets the time unit (ps).
+# $(call SYNTH,top,file list,sdc,netlist,stages folder)
+SYNTH_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYNTH = gatesyn --top $(1) \
+	$(addprefix --lib ,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)) \
+	$(addprefix --dont-use ,$(SYNTH_DONT_USE)) \
+	--sdc $(3) --same-polarity --stages $(5) -o $(4) -f $(2)
+
+# EQUIVALENCE
+# $(call EQ_REF,top,file list,reference)
+EQ_REF = gatesyn ref --top $(1) $(addprefix --lib ,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)) -o $(3) -f $(2)
+
+# The job runs in its own folder with the reference, netlist and stages one folder below.
+# $(call EQ_JOB,top,folder) writes folder/job.yaml
+define EQ_JOB
+	printf '%s\n' \
+	  "input_paths:" \
+	  "  - ['in/ref.v', 'in/ref.v.boxes']" \
+	  "  - ['in/net.v', 'in/ref.v.boxes']" \
+	  "verilog_design1_top: '$(1)'" \
+	  "verilog_design2_top: '$(1)'" \
+	  "liberty_files:" \
+	  $(foreach lib,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS),"  - '$(lib)'") \
+	  "mode: replace" \
+	  "golden_x: free" \
+	  "coarse_cells: true" \
+	  "clock: ['clk']" \
+	  "hints: ['in/stages']" \
+	  "budget_wall_s: 1800" > $(2)/job.yaml
+endef
+
+# $(call EQCHECK,folder)
+EQCHECK = cd $(1) && eqcheck --config job.yaml
+
+# PLACE AND ROUTE
+# The flow runs on the router with the synthesized netlist in place of its own synthesis.
+# $(call PNR_RUN,config,netlist,target)
+PNR_RUN = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(1) \
+	OPENROAD_EXE=$(shell command -v laypnr) SYNTH_NETLIST_FILES=$(abspath $(2)) \
+	NUM_CORES=$(NPROC) $(3)
+
+# SYNTHESIS LOG
+# An SDC line that synthesis cannot apply is only a warning there, so the log is searched for it.
+# $(call SYNTH_LOG_CHECK,log)
+SYNTH_LOG_CHECK = ! grep -E '\[SDC-002\]' $(1)
