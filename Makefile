@@ -1,0 +1,73 @@
+SHELL := /bin/bash
+BUILD := build
+NPROC := $(shell nproc)
+TOP ?= bnq_top
+STREAM_F ?= rtl/bnq_stream.f
+MACROS_F := rtl/bnq_macros.f
+WAIVERS := rtl/lint/waivers.vlt
+SDC := syn/bnq.sdc
+TEST_DIR := $(BUILD)/test
+TEST_TIMEOUT ?= 900
+
+include tools/tools.mk
+include dv/tests.mk
+
+ALL_TESTS := $(UNIT_TESTS) $(TOP_TESTS)
+
+.PHONY: all lint elab test synth $(ALL_TESTS)
+
+all: lint elab test
+
+# LINT
+lint:
+	verilator --lint-only -Wall --top-module $(TOP) $(WAIVERS) -f $(MACROS_F) -f $(STREAM_F)
+	slang --top $(TOP) -Wextra -Werror -f $(MACROS_F) -f $(STREAM_F)
+
+# SYNTHESIS LINT
+elab:
+	$(call SYN_LINT,$(TOP),$(STREAM_F))
+
+# SYNTHESIS
+synth:
+	@mkdir -p $(BUILD)/synth
+	$(call SYNTH,$(TOP),$(STREAM_F),$(SDC),$(BUILD)/synth/$(TOP).v,$(BUILD)/synth/stages) \
+		2>&1 | tee $(BUILD)/synth/synth.log; exit $${PIPESTATUS[0]}
+	$(call SYNTH_LOG_CHECK,$(BUILD)/synth/synth.log)
+
+# TESTS
+# A test passes only when the simulator exits 0 and the last line of its log is TEST PASSED.
+# $(call sim_test,name,file list,C sources,top,seed,plusargs,random start module)
+define sim_test
+	@mkdir -p $(TEST_DIR)/$(1) $(TEST_DIR)/status
+	@rm -f $(TEST_DIR)/status/$(1)
+	@echo "run        $(1)"
+	@status=0; \
+	timeout $(TEST_TIMEOUT) $(call SIM_RUN,$(2),$(3),$(4),$(5),$(6),$(7)) \
+		> $(TEST_DIR)/$(1)/sim.log 2> $(TEST_DIR)/$(1)/sim.err < /dev/null || status=$$?; \
+	last=$$(grep -v '^[[:space:]]*$$' $(TEST_DIR)/$(1)/sim.log | tail -n 1); \
+	if [ $$status -eq 0 ] && [ "$$last" = "TEST PASSED" ]; then \
+		echo pass > $(TEST_DIR)/status/$(1); \
+	else \
+		echo fail > $(TEST_DIR)/status/$(1); \
+		echo "$(1): exit $$status, see $(TEST_DIR)/$(1)/sim.log"; \
+		exit 1; \
+	fi
+endef
+
+test:
+	@test -n "$(strip $(ALL_TESTS))" || { echo "no tests listed"; exit 1; }
+	@rm -rf $(TEST_DIR)/status
+	-@$(MAKE) --no-print-directory -k -j$(NPROC) $(ALL_TESTS)
+	@passed=0; failed=0; known=0; \
+	for name in $(ALL_TESTS); do \
+		if [ "$$(cat $(TEST_DIR)/status/$$name 2>/dev/null)" = pass ]; then \
+			echo "pass       $$name"; passed=$$((passed + 1)); \
+		elif echo " $(KNOWN_FAIL) " | grep -q " $$name "; then \
+			echo "known-fail $$name"; known=$$((known + 1)); \
+		else \
+			echo "FAIL       $$name"; failed=$$((failed + 1)); \
+		fi; \
+	done; \
+	if [ $$known -gt 0 ]; then echo "$$known known-fail"; fi; \
+	echo "$$passed passed, $$failed failed"; \
+	test $$failed -eq 0

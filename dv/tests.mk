@@ -1,0 +1,5 @@
+UNIT_TESTS :=
+TOP_TESTS :=
+KNOWN_FAIL :=
+
+include $(sort $(wildcard dv/*/test.mk))
