@@ -1,0 +1,15 @@
++incdir+rtl/include
+rtl/bnq_rst_sync.v
+rtl/bnq_ram_sp.v
+rtl/bnq_ram_1r1w.v
+rtl/bnq_csr.v
+rtl/bnq_in.v
+rtl/bnq_agc.v
+rtl/bnq_mimo.v
+rtl/bnq_adapt.v
+rtl/bnq_cpr.v
+rtl/bnq_mlp.v
+rtl/bnq_wmem.v
+rtl/bnq_mon.v
+rtl/bnq_out.v
+rtl/bnq_top.v
