@@ -1,0 +1,31 @@
+module bnq_ram_sp_sva #(
+    parameter int DEPTH = 64,
+    parameter int WIDTH = 256
+) (
+    input logic                     clk,
+    input logic                     ce,
+    input logic                     we,
+    input logic [$clog2(DEPTH)-1:0] addr,
+    input logic [        WIDTH-1:0] wdata
+);
+
+  // CONTROLS KNOWN
+  a_ce_known :
+  assert property (@(posedge clk) !$isunknown(ce))
+  else $error("bnq_ram_sp: ce is unknown");
+
+  a_access_known :
+  assert property (@(posedge clk) ce |-> !$isunknown({we, addr}))
+  else $error("bnq_ram_sp: we or addr is unknown during an access");
+
+  // ADDRESS RANGE
+  a_addr_range :
+  assert property (@(posedge clk) ce |-> (addr < DEPTH))
+  else $error("bnq_ram_sp: addr %0d is past depth %0d", addr, DEPTH);
+
+  // WRITE DATA KNOWN
+  a_wdata_known :
+  assert property (@(posedge clk) ce && we |-> !$isunknown(wdata))
+  else $error("bnq_ram_sp: write data is unknown");
+
+endmodule
