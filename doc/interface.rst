@@ -188,7 +188,8 @@ These rules hold at every step below.
   counter ``CNT_SAT[p]``, and sets ``ERR.SAT``. Nothing else saturates, and
   no accumulator wraps.
 - ``clamp(x, lo, hi)`` on loop state (AGC gain, tap accumulators, NCO
-  frequency) is counted in ``CNT_SAT[LOOP]``, once per clamped real value.
+  frequency) is counted in ``CNT_SAT[LOOP]``, once per clamped real value, and
+  also sets ``ERR.SAT``.
 - Phases are modular: ``PH16`` has 2 pi = 2^16 and ``PH24`` has 2 pi = 2^24.
   Their sums wrap by design.
 - ``TRIG`` is a 1024-entry table: ``COS[k] = round(2047 cos(2 pi k / 1024))``
@@ -225,7 +226,8 @@ the new mode's budget
 no epoch change in flight (``STATUS.BUSY``)  ``ERR.CMT_BUSY``
 ==========================================  ====================================
 
-A refused commit changes nothing but its error bit. An accepted commit copies
+A refused commit changes nothing but its error bits. Every check that fails
+sets its own bit, so a commit can set several at once. An accepted commit copies
 every shadow setting, together with ``COMMIT.RESTART``, into a pending set. The
 checks are made on exactly that set. Shadow writes made after acceptance belong
 to the next commit. The tap registers are locked from acceptance until
