@@ -115,7 +115,9 @@ places are occupied is an overrun:
   and the waiting beat is the one dropped.
 
 Each dropped beat increments ``CNT_OVERRUN`` and sets ``ERR.OVERRUN``. A
-dropped beat produces no output and is invisible to every algorithm. The
+dropped beat produces no output and is invisible to every algorithm. A
+replaced beat leaves no trace either: its ``tlast`` is forgotten and not
+counted, and a landing it carried passes to the beat that replaced it. The
 replacement rule keeps a commit from waiting forever when every frame start
 would otherwise meet a full buffer.
 
@@ -172,7 +174,8 @@ soon as it is ready. It increments ``CNT_LATE`` and sets ``ERR.LATE``. Later
 beats keep their own release times but never leave before an earlier beat.
 The last beats of a stream leave on time after ``tlast`` whatever follows.
 
-Output ``m_axis_tlast`` is high on the output of the ``tlast`` input beat.
+Output ``m_axis_tlast`` is high on the output of an input beat whose ``tlast``
+was honoured.
 
 Arithmetic conventions
 ----------------------
@@ -247,8 +250,13 @@ output beat that completes the epoch change has left: the beat of the boundary
 when the MLP does not reload, or the beat holding the last slot of the K window
 when it does. While it is set, a further commit is refused.
 
-At the first slot of every epoch each feedback loop (AGC, taps, NCO) drops its
-partial block and any update it has computed but not yet applied. With
+Each feedback loop (AGC gain, tap accumulators, NCO frequency) keeps a
+pending value and a value in use. At the end of block ``b`` the block's update
+is added to the pending value, and the value in use takes the pending value of
+the end of block ``b-1``. The update from block ``b`` is therefore in use from
+the first slot of block ``b+2``. Clamps are counted when the pending value is
+computed. At the first slot of every epoch each loop drops its partial block,
+and its pending value returns to the value in use. With
 ``RESTART`` set, each loop also reloads its state: AGC gain from ``AGC.INIT``,
 taps from the tap registers, NCO phase 0 and frequency from ``NCO_F0``, and the
 adaptation returns to CMA (or RDE). The BPS unwrapping restarts too.
@@ -294,7 +302,8 @@ bits, banks and the APB port keep working. When ``DP_RESET`` returns to 0:
 - if the MLP is enabled, the active bank is reloaded under the K window
   counted from the first data slot, and ``STATUS.BUSY`` stays set until that
   window's last beat has left; otherwise ``BUSY`` falls at once;
-- a commit still waiting for its frame start stays pending and lands as usual;
+- a commit still waiting for its frame start stays pending, and lands on a
+  frame start once no epoch change or reload is in flight;
 - the next beat starts a new stream.
 
 The first beat after ``DP_RESET`` returns to 0 can arrive in the next cycle.
@@ -353,7 +362,8 @@ symbol and each output polarization ``q``:
   decision of the symbol rotated back into the MIMO output frame (see carrier
   recovery).
 
-The block gradient is ``G_qp[k] = sum e_q conj(x_p[2m + 7 - k])`` over the
+Errors are computed, and counted at point ``ERR``, only while
+``EQ.ADAPT_EN`` is set. The block gradient is ``G_qp[k] = sum e_q conj(x_p[2m + 7 - k])`` over the
 block. At the end of block ``b`` each used tap accumulator (28 bits, tap =
 ``acc >>> 16``) takes ``acc = clamp(acc + (G >>> mu), -2^27, 2^27 - 1)`` with
 ``mu = EQ.MU_CMA`` or ``EQ.MU_DD``, and the new taps are used from the first
@@ -506,8 +516,11 @@ Registers
 ---------
 
 All registers are 32 bits. Unlisted bits read 0 and ignore writes. An access to
-an unmapped address gets ``PSLVERR``, returns 0 and has no effect, and sets
-``ERR.APB``. Reads take one wait state, bank writes take several (a bank write
+an unmapped address gets ``PSLVERR``, returns 0 and has no effect. Every
+``PSLVERR`` (unmapped address, locked tap or bank write) sets ``ERR.APB``.
+Writes to read-only registers are ignored without an error. The tap snapshot
+at 0x600 and the monitor estimates are not yet built, and their addresses are
+unmapped. Reads take one wait state, bank writes take several (a bank write
 is a read-modify-write of one 256-bit word).
 
 Control and status

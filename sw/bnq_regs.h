@@ -126,11 +126,6 @@
 #define BNQ_SP_OUT 9
 #define BNQ_SP_N 10
 
-/* monitor estimates */
-#define BNQ_REG_EVM_X 0x0180u
-#define BNQ_REG_EVM_Y 0x0184u
-#define BNQ_REG_SIG_X 0x0188u
-#define BNQ_REG_SIG_Y 0x018Cu
 
 /* taps: filter f (0 XX, 1 XY, 2 YX, 3 YY), tap k */
 #define BNQ_REG_TAP(f, k) (0x0400u + 4u * (16u * (f) + (k)))

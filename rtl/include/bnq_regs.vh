@@ -38,7 +38,7 @@ localparam BNQ_ERR_SLIP = 6;
 localparam BNQ_ERR_SING = 7;
 localparam BNQ_ERR_SHORT = 8;
 localparam BNQ_ERR_APB = 9;
-localparam BNQ_ERR_W = 10;
+localparam BNQ_ERR_BITS = 10;
 
 // SHADOW SETTINGS
 localparam [15:0] BNQ_REG_MODE = 16'h0020;
@@ -69,11 +69,6 @@ localparam [15:0] BNQ_REG_CNT_BEATS_IN = 16'h0118;
 localparam [15:0] BNQ_REG_CNT_BEATS_OUT = 16'h011C;
 localparam [15:0] BNQ_REG_CNT_SAT = 16'h0120;  // ten counters, BNQ_SP_ order
 
-// MONITOR ESTIMATES
-localparam [15:0] BNQ_REG_EVM_X = 16'h0180;
-localparam [15:0] BNQ_REG_EVM_Y = 16'h0184;
-localparam [15:0] BNQ_REG_SIG_X = 16'h0188;
-localparam [15:0] BNQ_REG_SIG_Y = 16'h018C;
 
 // TAPS AND BANKS
 localparam [15:0] BNQ_REG_TAPS = 16'h0400;  // shadow taps, filter f tap k at 4 * (16 f + k)
