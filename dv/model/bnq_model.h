@@ -1,0 +1,47 @@
+#ifndef BNQ_MODEL_H
+#define BNQ_MODEL_H
+
+#include <stdint.h>
+
+#if defined(__has_include)
+#if __has_include("svdpi.h")
+#include "svdpi.h"
+#define BNQ_HAVE_SVDPI 1
+#endif
+#endif
+
+#ifndef BNQ_HAVE_SVDPI
+typedef uint32_t svBitVecVal;
+#endif
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* ENGINE MODEL */
+void *bnq_model_new(void);
+void bnq_model_free(void *h);
+void bnq_model_rst(void *h, long long cycle);
+int bnq_model_apb_write(void *h, long long cycle, int addr, int data);
+int bnq_model_apb_read(void *h, long long cycle, int addr, int *data);
+void bnq_model_beat(void *h, long long cycle, const svBitVecVal *tdata, int sof, int last);
+int bnq_model_out(void *h, svBitVecVal *tdata, int *tuser, int *tlast, long long *release_cycle);
+void bnq_model_flush(void *h);
+int bnq_model_busy(void *h, long long cycle);
+
+/* UNIT REFERENCES */
+int bnq_ref_mimo_symbol(const int *taps, int ntaps, const int *regr, int *y);
+
+void *bnq_ref_cpr_new(void);
+void bnq_ref_cpr_slot(void *h, const svBitVecVal *cfg, int tag, const int *y);
+int bnq_ref_cpr_get(void *h, int *tag, int *v, int *slip, int *fb, int *sat_nco, int *sat_out);
+
+void bnq_ref_mlp_symbol(int shape0, int shape1, const int *bank, const int *win, int *corr, int *sat_in,
+                        int *sat_hid, int *sat_out);
+int bnq_ref_mlp_cost(int shape0);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

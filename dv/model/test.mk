@@ -1,0 +1,34 @@
+UNIT_TESTS += model_selftest model_stream
+
+# The reference model sources, for every testbench that links the model.
+BNQ_MODEL_C := dv/model/bnq_model.c dv/model/bnq_model_arith.c dv/model/bnq_model_front.c \
+	dv/model/bnq_model_cpr.c dv/model/bnq_model_mlp.c
+MODEL_CC := cc -O2 -std=c11 -Wall -Werror
+
+# The model tests are C programs. A build failure fails the test like a run failure.
+# $(call model_c_test,name,test source)
+define model_c_test
+	@mkdir -p $(TEST_DIR)/$(1) $(TEST_DIR)/status
+	@rm -f $(TEST_DIR)/status/$(1)
+	@echo "run        $(1)"
+	@status=0; \
+	$(MODEL_CC) -o $(TEST_DIR)/$(1)/$(1) $(2) $(BNQ_MODEL_C) -lm \
+		> $(TEST_DIR)/$(1)/build.log 2>&1 || status=$$?; \
+	if [ $$status -eq 0 ]; then \
+		timeout $(TEST_TIMEOUT) $(TEST_DIR)/$(1)/$(1) > $(TEST_DIR)/$(1)/sim.log 2>&1 < /dev/null || status=$$?; \
+	fi; \
+	last=$$(grep -v '^[[:space:]]*$$' $(TEST_DIR)/$(1)/sim.log 2>/dev/null | tail -n 1); \
+	if [ $$status -eq 0 ] && [ "$$last" = "TEST PASSED" ]; then \
+		echo pass > $(TEST_DIR)/status/$(1); \
+	else \
+		echo fail > $(TEST_DIR)/status/$(1); \
+		echo "$(1): exit $$status, see $(TEST_DIR)/$(1)"; \
+		exit 1; \
+	fi
+endef
+
+model_selftest:
+	$(call model_c_test,$@,dv/model/test/bnq_model_selftest.c)
+
+model_stream:
+	$(call model_c_test,$@,dv/model/test/bnq_model_stream.c)
