@@ -1,0 +1,21 @@
+bind bnq_out bnq_out_chk u_chk (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .mlp_valid            (mlp_valid),
+    .mlp_tag              (mlp_tag),
+    .in_stamp_valid       (in_stamp_valid),
+    .in_stamp             (in_stamp),
+    .out_time             (out_time),
+    .m_axis_tvalid        (m_axis_tvalid),
+    .out_beat             (out_beat),
+    .out_late             (out_late),
+    .out_epoch_done       (out_epoch_done),
+    .out_data_s1          (out_data_s1),
+    .out_first_s1         (out_first_s1),
+    .out_complete_s1      (out_complete_s1),
+    .out_release          (out_release),
+    .out_write_ptr_q      (out_write_ptr_q),
+    .out_read_ptr_q       (out_read_ptr_q),
+    .out_stamp_write_ptr_q(out_stamp_write_ptr_q),
+    .out_stamp_read_ptr_q (out_stamp_read_ptr_q)
+);
