@@ -369,7 +369,9 @@ block. At the end of block ``b`` each used tap accumulator (28 bits, tap =
 ``mu = EQ.MU_CMA`` or ``EQ.MU_DD``, and the new taps are used from the first
 slot of block ``b+2``. When ``EQ.ADAPT_EN`` is 0 the taps are frozen. A
 ``RESTART``, either reset, or an epoch start loads or keeps taps as stated under
-epochs; a loaded tap sets its accumulator to ``tap << 16``.
+epochs. A load sets each accumulator to ``tap << 16`` inside the NTAPS window
+and to 0 outside it, so taps that a later, larger NTAPS brings in start at
+zero.
 
 Switch to DD
   With ``DD.EN`` set, each block also sums ``|d_q - y_q|^2`` over both

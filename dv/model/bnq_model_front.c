@@ -211,7 +211,7 @@ int bnq_mimo_step(bnq_eng *e) {
     if (s->restart || s->rstart)
       for (int f = 0; f < 4; f++)
         for (int k = 0; k < 15; k++)
-          for (int q = 0; q < 2; q++) e->acc_use[f][k][q] = c->taps[f][k][q] * 65536;
+          for (int q = 0; q < 2; q++) e->acc_use[f][k][q] = tap_used(c, k) ? c->taps[f][k][q] * 65536 : 0;
     e->tap_qn = 0;
     e->taps_valid = 1;
     lsnap_put(e, g);

@@ -2,3 +2,11 @@ dv/sva/bnq_ram_sp_sva.sv
 dv/sva/bnq_ram_1r1w_sva.sv
 dv/sva/bnq_rst_sync_sva.sv
 dv/sva/bnq_bind.sv
+dv/sva/bnq_in_chk.sv
+dv/sva/bnq_out_chk.sv
+dv/sva/bnq_in_bind.sv
+dv/sva/bnq_out_bind.sv
+dv/sva/bnq_mimo_chk.sv
+dv/sva/bnq_adapt_chk.sv
+dv/sva/bnq_mimo_bind.sv
+dv/sva/bnq_adapt_bind.sv

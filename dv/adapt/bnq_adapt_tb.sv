@@ -1,0 +1,456 @@
+module bnq_adapt_tb;
+
+  timeunit 1ns; timeprecision 1ps;
+
+  `include "bnq_defs.vh"
+
+  // REFERENCE
+  import "DPI-C" function chandle bnq_adapt_ref_new();
+  import "DPI-C" function void bnq_adapt_ref_free(input chandle h);
+  import "DPI-C" function void bnq_adapt_ref_cfg(
+    input chandle h,
+    input int parity,
+    input bit [BNQ_CFG_W-1:0] bits,
+    input int taps[120]
+  );
+  import "DPI-C" function void bnq_adapt_ref_slot(
+    input chandle h,
+    input int parity,
+    input int new_seg,
+    input int estart,
+    input int first,
+    input int x[32]
+  );
+  import "DPI-C" function void bnq_adapt_ref_close(input chandle h);
+  import "DPI-C" function int bnq_adapt_ref_get(
+    input chandle h,
+    output int y[16],
+    output int sat[3]
+  );
+
+  localparam int WatchdogCycles = 400000;
+  localparam int MaxReports = 20;
+  localparam int Epochs = 6;
+  localparam int QpskAmp = 128;  // |y|^2 = CMA_R = 32768 at unit gain
+  localparam int QamUnit = 64;  // 16QAM unit for DEC_SHIFT 6
+  localparam int EarlySlots = 96;
+  localparam int LateSlots = 600;
+
+  // DUT
+  logic clk;
+  logic rst_n;
+  logic [BNQ_CFG_W-1:0] csr_cfg0;
+  logic [BNQ_CFG_W-1:0] csr_cfg1;
+  logic [BNQ_TAPS_W-1:0] csr_taps;
+  logic in_valid;
+  logic [BNQ_TAG_W-1:0] in_tag;
+  logic [BNQ_IN_DATA_W-1:0] in_data;
+  logic [BNQ_TAPS_W-1:0] adapt_taps;
+  logic mimo_take;
+  logic [BNQ_TAG_W-1:0] mimo_take_tag;
+  logic [BNQ_REGR_W-1:0] mimo_regr;
+  logic mimo_valid;
+  logic [BNQ_TAG_W-1:0] mimo_tag;
+  logic [BNQ_SYM_DATA_W-1:0] mimo_data;
+  logic [BNQ_SAT_CNT_W-1:0] mimo_sat;
+  logic adapt_dd;
+  logic adapt_sing;
+  logic [BNQ_SAT_CNT_W-1:0] adapt_sat_err;
+  logic [BNQ_SAT_CNT_W-1:0] adapt_sat_loop;
+
+  bnq_mimo u_mimo (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .csr_cfg0     (csr_cfg0),
+      .csr_cfg1     (csr_cfg1),
+      .in_valid     (in_valid),
+      .in_tag       (in_tag),
+      .in_data      (in_data),
+      .adapt_taps   (adapt_taps),
+      .mimo_take    (mimo_take),
+      .mimo_take_tag(mimo_take_tag),
+      .mimo_regr    (mimo_regr),
+      .mimo_valid   (mimo_valid),
+      .mimo_tag     (mimo_tag),
+      .mimo_data    (mimo_data),
+      .mimo_sat     (mimo_sat)
+  );
+
+  bnq_adapt u_adapt (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .csr_cfg0      (csr_cfg0),
+      .csr_cfg1      (csr_cfg1),
+      .csr_taps      (csr_taps),
+      .mimo_take     (mimo_take),
+      .mimo_take_tag (mimo_take_tag),
+      .mimo_regr     (mimo_regr),
+      .mimo_valid    (mimo_valid),
+      .mimo_tag      (mimo_tag),
+      .mimo_data     (mimo_data),
+      .cpr_fb_valid  (1'b0),
+      .cpr_fb_tag    ({BNQ_TAG_W{1'b0}}),
+      .cpr_fb_ref    ({BNQ_FB_W{1'b0}}),
+      .adapt_taps    (adapt_taps),
+      .adapt_dd      (adapt_dd),
+      .adapt_sing    (adapt_sing),
+      .adapt_sat_err (adapt_sat_err),
+      .adapt_sat_loop(adapt_sat_loop)
+  );
+
+  // TEST STATE
+  chandle ref_h;
+  longint cycle;
+  int errors;
+  int reports;
+  int slots_in;
+  int slots_out;
+  int symbols_checked;
+  int outstanding[2];
+  longint sat_mimo_want;
+  longint sat_err_want;
+  longint sat_err_got;
+  longint sat_loop_want;
+  longint sat_loop_got;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  task automatic fail(input string message);
+    errors++;
+    if (reports < MaxReports) $error("cycle %0d: %s", cycle, message);
+    reports++;
+  endtask
+
+  // EXPECTED SLOTS
+  // Pads are not in the reference, so the output check skips them after checking their zero data.
+  bit slot_pad[$];
+  int slot_s[$];
+  int slot_epoch_idx[$];
+
+  // CONVERGENCE MEASURE
+  // Mean distance of |y_X|^2 from the radius over the first and the last slots of each QPSK epoch.
+  longint dist_sum[Epochs][2];
+  int dist_n[Epochs][2];
+  int epoch_len[Epochs];
+  int epoch_seen[Epochs];
+  bit epoch_measured[Epochs];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      sat_err_got += adapt_sat_err;
+      sat_loop_got += adapt_sat_loop;
+    end
+    if (rst_n && mimo_valid) begin
+      if (slots_out >= slot_pad.size()) begin
+        fail("output slot without an input slot");
+      end else if (slot_pad[slots_out]) begin
+        if (mimo_data !== '0) fail($sformatf("pad %0d: data is not zero", slots_out));
+        if (mimo_sat != 0) fail($sformatf("pad %0d: clipped values reported", slots_out));
+      end else begin
+        automatic int y[16];
+        automatic int sat[3];
+        automatic int ep = slot_epoch_idx[slots_out];
+        if (bnq_adapt_ref_get(ref_h, y, sat) == 0) begin
+          fail($sformatf("slot %0d: the reference has no slot ready", slots_out));
+        end else begin
+          automatic logic [BNQ_SYM_DATA_W-1:0] want = '0;
+          automatic int yr;
+          automatic int yi;
+          automatic int pos;
+          for (int i = 0; i < 4 * slot_s[slots_out]; i++)
+          want[i*BNQ_MIMO_W+:BNQ_MIMO_W] = y[i][BNQ_MIMO_W-1:0];
+          if (mimo_data !== want)
+            fail($sformatf("slot %0d: data %h, expected %h", slots_out, mimo_data, want));
+          if (mimo_sat != sat[0])
+            fail($sformatf(
+                 "slot %0d: %0d clipped MIMO values, expected %0d", slots_out, mimo_sat, sat[0]));
+          sat_mimo_want += sat[0];
+          sat_err_want += sat[1];
+          sat_loop_want += sat[2];
+          symbols_checked += slot_s[slots_out];
+          if (epoch_measured[ep]) begin
+            yr  = y[0];
+            yi  = y[1];
+            pos = epoch_seen[ep];
+            if (pos < EarlySlots) begin
+              dist_sum[ep][0] += (yr * yr + yi * yi > 32768) ? yr * yr + yi * yi - 32768 : 32768 - yr * yr - yi * yi;
+              dist_n[ep][0]++;
+            end else if (pos >= epoch_len[ep] - LateSlots) begin
+              dist_sum[ep][1] += (yr * yr + yi * yi > 32768) ? yr * yr + yi * yi - 32768 : 32768 - yr * yr - yi * yi;
+              dist_n[ep][1]++;
+            end
+          end
+          epoch_seen[ep]++;
+        end
+      end
+      outstanding[mimo_tag[BNQ_TAG_EPOCH]]--;
+      slots_out++;
+    end
+  end
+
+  // STIMULUS
+  int epoch;
+  int seg_id;
+  int rate;
+  bit first_slot;
+  int cur_epoch_idx;
+  int taps_reg[120];
+  real theta;
+  real phase;
+  int sym_prev[2][2];
+  int fmt;
+
+  function automatic logic [BNQ_TAPS_W-1:0] pack_taps(input int taps[120]);
+    logic [BNQ_TAPS_W-1:0] packed_taps;
+    for (int i = 0; i < 120; i++) packed_taps[i*BNQ_TAP_W+:BNQ_TAP_W] = taps[i][BNQ_TAP_W-1:0];
+    return packed_taps;
+  endfunction
+
+  function automatic int clip10(input real v);
+    int value = $rtoi(v >= 0.0 ? v + 0.5 : v - 0.5);
+    if (value > 511) value = 511;
+    if (value < -512) value = -512;
+    return value;
+  endfunction
+
+  function automatic int level(input int fmt_code);
+    int unit = (fmt_code == 0) ? QpskAmp : QamUnit;
+    if (fmt_code == 0) return $urandom_range(1, 0) ? unit : -unit;
+    return (2 * int'($urandom_range(3, 0)) - 3) * unit;
+  endfunction
+
+  task automatic idle(input int cycles);
+    repeat (cycles) begin
+      @(posedge clk);
+      in_valid <= 1'b0;
+      in_tag   <= $urandom();
+    end
+  endtask
+
+  // A slot of 2S samples at two samples per symbol, after a polarization rotation by theta and a
+  // common phase. Odd samples sit halfway between symbols.
+  task automatic send_data(input int s, input logic [BNQ_TAG_W-1:0] tag, input bit new_seg,
+                           input bit estart);
+    logic [BNQ_IN_DATA_W-1:0] data = '0;
+    int x[32];
+    int sym[2][2];
+    x = '{default: 0};
+    for (int k = 0; k < 2 * s; k++) begin
+      int raw[2][2];
+      if (k % 2 == 0) begin
+        for (int p = 0; p < 2; p++) begin
+          sym[p][0] = level(fmt);
+          sym[p][1] = level(fmt);
+        end
+        for (int p = 0; p < 2; p++) for (int c = 0; c < 2; c++) raw[p][c] = sym[p][c];
+        sym_prev = sym;
+      end else begin
+        for (int p = 0; p < 2; p++) for (int c = 0; c < 2; c++) raw[p][c] = sym_prev[p][c] / 2;
+      end
+      for (int p = 0; p < 2; p++) begin
+        real mr = (p == 0) ? $cos(
+            theta
+        ) * raw[0][0] - $sin(
+            theta
+        ) * raw[1][0] : $sin(
+            theta
+        ) * raw[0][0] + $cos(
+            theta
+        ) * raw[1][0];
+        real mi = (p == 0) ? $cos(
+            theta
+        ) * raw[0][1] - $sin(
+            theta
+        ) * raw[1][1] : $sin(
+            theta
+        ) * raw[0][1] + $cos(
+            theta
+        ) * raw[1][1];
+        int vr = clip10($cos(phase) * mr - $sin(phase) * mi);
+        int vi = clip10($sin(phase) * mr + $cos(phase) * mi);
+        x[(k*2+p)*2] = vr;
+        x[(k*2+p)*2+1] = vi;
+        data[((2*k+p)*2)*BNQ_AGC_W+:BNQ_AGC_W] = vr[BNQ_AGC_W-1:0];
+        data[((2*k+p)*2+1)*BNQ_AGC_W+:BNQ_AGC_W] = vi[BNQ_AGC_W-1:0];
+      end
+    end
+    bnq_adapt_ref_slot(ref_h, epoch, new_seg, estart, first_slot, x);
+    first_slot = 1'b0;
+    slot_pad.push_back(1'b0);
+    slot_s.push_back(s);
+    slot_epoch_idx.push_back(cur_epoch_idx);
+    outstanding[epoch]++;
+    if ($urandom_range(9, 0) == 0) idle($urandom_range(3, 1));
+    @(posedge clk);
+    in_valid <= 1'b1;
+    in_tag   <= tag;
+    in_data  <= data;
+  endtask
+
+  task automatic send_pad(input int s, input logic [BNQ_TAG_W-1:0] tag);
+    slot_pad.push_back(1'b1);
+    slot_s.push_back(s);
+    slot_epoch_idx.push_back(cur_epoch_idx);
+    outstanding[epoch]++;
+    @(posedge clk);
+    in_valid <= 1'b1;
+    in_tag   <= tag;
+    in_data  <= '0;
+  endtask
+
+  // The first epoch starts from the reset taps and ends on a block boundary. Later epochs change the
+  // mode, the block length and the step, with or without RESTART, and one of them is frozen.
+  function automatic logic [BNQ_CFG_W-1:0] epoch_cfg(input int idx, input int rate_code,
+                                                     input int fmt_code, input bit restart);
+    logic [BNQ_CFG_W-1:0] cfg = '0;
+    cfg[BNQ_CFG_RATE+:2] = rate_code[1:0];
+    cfg[BNQ_CFG_FMT+:2] = fmt_code[1:0];
+    cfg[BNQ_CFG_NTAPS+:4] = 4'd15;
+    cfg[BNQ_CFG_ADAPT_EN] = (idx != 3);
+    cfg[BNQ_CFG_ADAPT_BLK+:3] = 3'($urandom_range(2, 0));
+    cfg[BNQ_CFG_MU_CMA+:5] = 5'($urandom_range(2, 0));
+    cfg[BNQ_CFG_MU_DD+:5] = 5'd20;
+    cfg[BNQ_CFG_CMA_R+:24] = 24'd32768;
+    cfg[BNQ_CFG_DEC_SHIFT+:4] = (fmt_code == 0) ? 4'd7 : 4'd6;
+    cfg[BNQ_CFG_RESTART] = restart;
+    return cfg;
+  endfunction
+
+  task automatic run();
+    for (int idx = 0; idx < Epochs; idx++) begin
+      logic [BNQ_CFG_W-1:0] cfg;
+      bit restart = (idx == 0) || (idx == 2) || (idx == 4) || (idx == 5);
+      bit ends_stream = (idx == 1) || (idx == 3);
+      int slots;
+      int s;
+      bit new_seg = 1'b1;
+      bit estart = 1'b1;
+      epoch ^= 1;
+      while (outstanding[epoch] != 0) idle(1);
+      rate = (idx == 0) ? 0 : $urandom_range(2, 0);
+      fmt = (idx == 4) ? 1 : 0;
+      s = 4 >> rate;
+      cur_epoch_idx = idx;
+      cfg = epoch_cfg(idx, rate, fmt, restart);
+      if (idx == 2) begin
+        for (int i = 0; i < 120; i++) taps_reg[i] = 0;
+        taps_reg[(0*15+7)*2]   = 900;
+        taps_reg[(3*15+7)*2]   = 900;
+        taps_reg[(1*15+7)*2+1] = 200;
+        taps_reg[(2*15+7)*2+1] = -200;
+      end
+      // The last epoch starts from oversized taps with the largest step, so every clip and clamp is used.
+      if (idx == Epochs - 1) begin
+        taps_reg[(0*15+7)*2] = 2000;
+        taps_reg[(1*15+7)*2] = 1500;
+        taps_reg[(2*15+7)*2] = -1500;
+        taps_reg[(3*15+7)*2] = 2000;
+        cfg[BNQ_CFG_MU_CMA+:5] = 5'd0;
+        cfg[BNQ_CFG_ADAPT_BLK+:3] = 3'd2;
+      end
+      csr_taps = pack_taps(taps_reg);
+      if (epoch) csr_cfg1 = cfg;
+      else csr_cfg0 = cfg;
+      bnq_adapt_ref_cfg(ref_h, epoch, cfg, taps_reg);
+      theta = 0.15 + 0.1 * idx;
+      phase = 0.3 * idx;
+      slots = (idx == 0) ? 3968 : (idx == 2) ? 4000 : 1200 + $urandom_range(800, 0);
+      epoch_len[idx] = slots;
+      epoch_measured[idx] = (fmt == 0) && cfg[BNQ_CFG_ADAPT_EN] && restart && (idx != Epochs - 1);
+      seg_id++;
+      for (int j = 0; j < slots; j++) begin
+        logic [BNQ_TAG_W-1:0] tag = '0;
+        tag[BNQ_TAG_EPOCH] = epoch[0];
+        tag[BNQ_TAG_SEG] = seg_id[0];
+        tag[BNQ_TAG_BEAT] = (j % (4 / s) == 0);
+        tag[BNQ_TAG_ESTART] = estart;
+        tag[BNQ_TAG_SSTART] = new_seg && (idx == 0 || ends_stream);
+        tag[BNQ_TAG_LAST] = ends_stream && (j == slots - 1);
+        send_data(s, tag, new_seg, estart);
+        new_seg = 1'b0;
+        estart  = 1'b0;
+      end
+      if (ends_stream) begin
+        bnq_adapt_ref_close(ref_h);
+        for (int pad = 0; pad < BNQ_PADS; pad++) begin
+          logic [BNQ_TAG_W-1:0] tag = '0;
+          tag[BNQ_TAG_PAD]   = 1'b1;
+          tag[BNQ_TAG_EPOCH] = epoch[0];
+          tag[BNQ_TAG_SEG]   = seg_id[0];
+          send_pad(s, tag);
+        end
+      end
+    end
+    bnq_adapt_ref_close(ref_h);
+    begin
+      logic [BNQ_TAG_W-1:0] tag = '0;
+      tag[BNQ_TAG_PAD]   = 1'b1;
+      tag[BNQ_TAG_EPOCH] = epoch[0];
+      tag[BNQ_TAG_SEG]   = seg_id[0];
+      send_pad(4 >> rate, tag);
+    end
+    @(posedge clk);
+    in_valid <= 1'b0;
+  endtask
+
+  // WATCHDOG
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    fail($sformatf("watchdog: no end after %0d cycles", WatchdogCycles));
+    $display("TEST FAILED");
+    $finish;
+  end
+
+  // MAIN
+  initial begin
+    cycle = 0;
+    rst_n = 1'b0;
+    in_valid = 1'b0;
+    in_tag = '0;
+    in_data = '0;
+    ref_h = bnq_adapt_ref_new();
+    for (int i = 0; i < 120; i++) taps_reg[i] = 0;
+    taps_reg[(0*15+7)*2] = 1024;
+    taps_reg[(3*15+7)*2] = 1024;
+    csr_taps = pack_taps(taps_reg);
+    csr_cfg0 = '0;
+    csr_cfg1 = '0;
+    epoch = 1;
+    first_slot = 1'b1;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    run();
+    while (slots_out < slot_pad.size()) @(posedge clk);
+    repeat (40) @(posedge clk);
+    if (sat_err_got != sat_err_want)
+      fail($sformatf("%0d clipped error values, expected %0d", sat_err_got, sat_err_want));
+    if (sat_loop_got != sat_loop_want)
+      fail($sformatf("%0d clamped tap values, expected %0d", sat_loop_got, sat_loop_want));
+    if (adapt_dd !== 1'b0 || adapt_sing !== 1'b0) fail("DD or singularity flag raised");
+    for (int idx = 0; idx < Epochs; idx++) begin
+      if (epoch_measured[idx]) begin
+        automatic real early = real'(dist_sum[idx][0]) / dist_n[idx][0];
+        automatic real late = real'(dist_sum[idx][1]) / dist_n[idx][1];
+        $display(
+            "epoch %0d: mean ||y|^2 - R| %0.0f over the first %0d slots, %0.0f over the last %0d",
+            idx, early, dist_n[idx][0], late, dist_n[idx][1]);
+        if (!(late < 0.5 * early))
+          fail($sformatf("epoch %0d: CMA did not reduce the modulus error", idx));
+      end
+    end
+    $display("slots %0d, symbols %0d, clipped MIMO %0d, ERR %0d, LOOP %0d", slots_out,
+             symbols_checked, sat_mimo_want, sat_err_want, sat_loop_want);
+    if (symbols_checked == 0) fail("no symbol was checked");
+    bnq_adapt_ref_free(ref_h);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,12 @@
+ADAPT_C := --c-include dv/model dv/adapt/bnq_adapt_ref.c $(sort $(wildcard dv/model/bnq_model*.c))
+UNIT_TESTS += adapt_seed1 adapt_seed2 adapt_random_start
+
+adapt_seed1:
+	$(call sim_test,$@,dv/adapt/tb.f,$(ADAPT_C),bnq_adapt_tb,1,,)
+
+adapt_seed2:
+	$(call sim_test,$@,dv/adapt/tb.f,$(ADAPT_C),bnq_adapt_tb,2,,)
+
+# Every flop of both units starts from a random value.
+adapt_random_start:
+	$(call sim_test,$@,dv/adapt/tb.f,$(ADAPT_C),bnq_adapt_tb,3,,bnq_mimo bnq_mimo_lane bnq_adapt bnq_adapt_err)

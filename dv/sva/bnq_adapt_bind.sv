@@ -1,0 +1,22 @@
+bind bnq_adapt bnq_adapt_chk u_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .csr_cfg0         (csr_cfg0),
+    .csr_cfg1         (csr_cfg1),
+    .mimo_take        (mimo_take),
+    .mimo_take_tag    (mimo_take_tag),
+    .adapt_taps       (adapt_taps),
+    .adapt_dd         (adapt_dd),
+    .adapt_sing       (adapt_sing),
+    .adapt_sat_err    (adapt_sat_err),
+    .adapt_sat_loop   (adapt_sat_loop),
+    .adapt_take_data  (adapt_take_data),
+    .adapt_take_estart(adapt_take_estart),
+    .adapt_take_first (adapt_take_first),
+    .adapt_take_apply (adapt_take_apply),
+    .adapt_fifo_re    (adapt_fifo_re),
+    .adapt_wr_ptr_q   (adapt_wr_ptr_q),
+    .adapt_rd_ptr_q   (adapt_rd_ptr_q),
+    .adapt_flush_q    (adapt_flush_q),
+    .adapt_loop_debt_q(adapt_loop_debt_q)
+);

@@ -1,0 +1,103 @@
+module bnq_adapt_chk (
+    input logic          clk,
+    input logic          rst_n,
+    input logic [ 175:0] csr_cfg0,
+    input logic [ 175:0] csr_cfg1,
+    input logic          mimo_take,
+    input logic [   7:0] mimo_take_tag,
+    input logic [1439:0] adapt_taps,
+    input logic          adapt_dd,
+    input logic          adapt_sing,
+    input logic [   5:0] adapt_sat_err,
+    input logic [   5:0] adapt_sat_loop,
+    input logic          adapt_take_data,
+    input logic          adapt_take_estart,
+    input logic          adapt_take_first,
+    input logic          adapt_take_apply,
+    input logic          adapt_fifo_re,
+    input logic [   6:0] adapt_wr_ptr_q,
+    input logic [   6:0] adapt_rd_ptr_q,
+    input logic [   1:0] adapt_flush_q,
+    input logic [   7:0] adapt_loop_debt_q
+);
+
+  localparam int TagEpoch = 1;
+  localparam int CfgAdaptEn = 45;
+  localparam int FifoDepth = 128;
+  localparam int Reals = 120;
+
+  // KNOWN OUTPUTS
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {adapt_taps, adapt_dd, adapt_sing, adapt_sat_err, adapt_sat_loop}
+  ))
+  else $error("bnq_adapt: unknown output");
+
+  // TAP TIMING
+  // The taps change only at the edge that ends a take.
+  a_taps_at_take :
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(adapt_taps) |-> $past(mimo_take))
+  else $error("bnq_adapt: taps changed after a cycle without a take");
+
+  // REGRESSOR FIFO
+  int occupancy;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) occupancy <= 0;
+    else occupancy <= occupancy + int'(adapt_take_data) - int'(adapt_fifo_re);
+  end
+
+  a_fifo_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) occupancy >= 0 && occupancy <= FifoDepth)
+  else $error("bnq_adapt: regressor FIFO holds %0d entries", occupancy);
+
+  a_fifo_read :
+  assert property (@(posedge clk) disable iff (!rst_n) adapt_fifo_re |-> occupancy > 0)
+  else $error("bnq_adapt: regressor read from an empty FIFO");
+
+  a_fifo_pointers :
+  assert property (@(posedge clk) disable iff (!rst_n) 7'(adapt_wr_ptr_q - adapt_rd_ptr_q) == 7'(occupancy))
+  else $error("bnq_adapt: FIFO pointers disagree with the occupancy");
+
+  // UPDATE SCHEDULE
+  // From the third block of an epoch with adaptation on, the update of the block before last must be
+  // waiting at the block's first take. This holds only because a block outlasts the pipeline.
+  int   blocks;
+  logic take_en;
+
+  assign take_en = mimo_take_tag[TagEpoch] ? csr_cfg1[CfgAdaptEn] : csr_cfg0[CfgAdaptEn];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) blocks <= 0;
+    else if (adapt_take_estart) blocks <= 1;
+    else if (adapt_take_data && adapt_take_first && blocks < 3) blocks <= blocks + 1;
+  end
+
+  a_update_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      adapt_take_data && adapt_take_first && !adapt_take_estart && take_en && blocks >= 2 |-> adapt_take_apply)
+  else $error("bnq_adapt: no update waiting at the start of a block");
+
+  a_apply_at_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      adapt_take_apply |-> adapt_take_data && adapt_take_first && !adapt_take_estart && blocks >= 2)
+  else $error("bnq_adapt: update applied away from a block start");
+
+  // COUNTS AND BOUNDS
+  a_flush_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) adapt_flush_q <= 2'd2)
+  else $error("bnq_adapt: more than two epoch starts in flight");
+
+  a_loop_debt :
+  assert property (@(posedge clk) disable iff (!rst_n) adapt_loop_debt_q <= 8'(Reals))
+  else $error("bnq_adapt: loop clamp count backlog %0d", adapt_loop_debt_q);
+
+  a_err_count :
+  assert property (@(posedge clk) disable iff (!rst_n) adapt_sat_err <= 6'd4)
+  else $error("bnq_adapt: %0d clipped error values in one cycle", adapt_sat_err);
+
+  a_not_built :
+  assert property (@(posedge clk) disable iff (!rst_n) !adapt_dd && !adapt_sing)
+  else $error("bnq_adapt: DD or singularity flag raised");
+
+endmodule

@@ -1,0 +1,512 @@
+// Tap adaptation of the MIMO equalizer: live taps, block gradients and the update schedule.
+module bnq_adapt (
+    clk,
+    rst_n,
+    csr_cfg0,
+    csr_cfg1,
+    csr_taps,
+    mimo_take,
+    mimo_take_tag,
+    mimo_regr,
+    mimo_valid,
+    mimo_tag,
+    mimo_data,
+    cpr_fb_valid,
+    cpr_fb_tag,
+    cpr_fb_ref,
+    adapt_taps,
+    adapt_dd,
+    adapt_sing,
+    adapt_sat_err,
+    adapt_sat_loop
+);
+
+  `include "bnq_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [BNQ_CFG_W-1:0] csr_cfg0;
+  input wire [BNQ_CFG_W-1:0] csr_cfg1;
+  input wire [BNQ_TAPS_W-1:0] csr_taps;
+  input wire mimo_take;
+  input wire [BNQ_TAG_W-1:0] mimo_take_tag;
+  input wire [BNQ_REGR_W-1:0] mimo_regr;
+  input wire mimo_valid;
+  input wire [BNQ_TAG_W-1:0] mimo_tag;
+  input wire [BNQ_SYM_DATA_W-1:0] mimo_data;
+  input wire cpr_fb_valid;
+  input wire [BNQ_TAG_W-1:0] cpr_fb_tag;
+  input wire [BNQ_FB_W-1:0] cpr_fb_ref;
+  output wire [BNQ_TAPS_W-1:0] adapt_taps;
+  output wire adapt_dd;
+  output wire adapt_sing;
+  output wire [BNQ_SAT_CNT_W-1:0] adapt_sat_err;
+  output wire [BNQ_SAT_CNT_W-1:0] adapt_sat_loop;
+
+  // SIZES
+  localparam ADAPT_FILTERS = 4;
+  localparam ADAPT_REALS = ADAPT_FILTERS * BNQ_NTAPS * 2;
+  localparam ADAPT_OFF_W = 14;  // slot offset in the epoch, wide enough for the block index mod 4
+  localparam ADAPT_BLK_W = 3;
+  localparam ADAPT_MU_W = 5;
+  localparam ADAPT_PROD_W = BNQ_ERR_W + BNQ_AGC_W;
+  localparam ADAPT_G_W = 36;  // 256 slots of two products
+  localparam ADAPT_DELTA_W = BNQ_TACC_W + 2;  // anything wider clamps the same way
+  localparam ADAPT_SUM_W = ADAPT_DELTA_W + 1;
+  localparam ADAPT_FIFO_DEPTH = 128;  // deep enough for the decision-directed reference
+  localparam ADAPT_FIFO_AW = 7;
+  localparam ADAPT_CNT_W = 8;
+  localparam ADAPT_BLK_MIN_LOG2 = 5;
+  localparam ADAPT_ERR_STAGES = 6;
+  localparam ADAPT_LAST_STAGE = 10;  // stage whose slot updates the accumulators
+
+  localparam signed [ADAPT_SUM_W-1:0] ADAPT_ACC_MAX = (1 <<< (BNQ_TACC_W - 1)) - 1;
+  localparam signed [ADAPT_SUM_W-1:0] ADAPT_ACC_MIN = -(1 <<< (BNQ_TACC_W - 1));
+  localparam signed [ADAPT_G_W-1:0] ADAPT_DELTA_MAX = (1 <<< (ADAPT_DELTA_W - 1)) - 1;
+  localparam signed [ADAPT_G_W-1:0] ADAPT_DELTA_MIN = -(1 <<< (ADAPT_DELTA_W - 1));
+
+  // Control word carried with every data slot through the error and gradient stages.
+  localparam CTL_VALID = 0;
+  localparam CTL_ESTART = 1;
+  localparam CTL_FIRST = 2;
+  localparam CTL_LAST = 3;
+  localparam CTL_BLK = 4;  // 2 bits, block index mod 4
+  localparam CTL_EPOCH = 6;
+  localparam CTL_W = 7;
+
+  // TAKE SIDE SETTINGS
+  wire [            3:0] adapt_take_ntaps;
+  wire [ADAPT_BLK_W-1:0] adapt_take_blk_cfg;
+  wire                   adapt_take_restart;
+
+  assign adapt_take_ntaps = mimo_take_tag[BNQ_TAG_EPOCH] ? csr_cfg1[BNQ_CFG_NTAPS+:4]
+                                                         : csr_cfg0[BNQ_CFG_NTAPS+:4];
+  assign adapt_take_blk_cfg = mimo_take_tag[BNQ_TAG_EPOCH] ? csr_cfg1[BNQ_CFG_ADAPT_BLK+:ADAPT_BLK_W]
+                                                           : csr_cfg0[BNQ_CFG_ADAPT_BLK+:ADAPT_BLK_W];
+  assign adapt_take_restart = mimo_take_tag[BNQ_TAG_EPOCH] ? csr_cfg1[BNQ_CFG_RESTART]
+                                                           : csr_cfg0[BNQ_CFG_RESTART];
+
+  // TAKE SIDE SCHEDULE
+  // The first data slot after a reset starts an epoch and loads the taps whatever its tag says.
+  reg adapt_loaded_q;
+  reg [ADAPT_OFF_W-1:0] adapt_take_off_q;
+  wire adapt_take_data;
+  wire adapt_take_estart;
+  wire adapt_take_load;
+  wire [ADAPT_OFF_W-1:0] adapt_take_off;
+  wire [ADAPT_OFF_W-1:0] adapt_take_mask;
+  wire adapt_take_first;
+  wire [1:0] adapt_take_blk;
+  wire adapt_take_apply;
+
+  reg [BNQ_TACC_W-1:0] adapt_live_q[0:ADAPT_REALS-1];
+  reg [BNQ_TACC_W-1:0] adapt_cur_q[0:ADAPT_REALS-1];
+  reg [BNQ_TACC_W-1:0] adapt_pend_q[0:ADAPT_REALS-1];
+  reg adapt_pend_vld_q;
+  reg [1:0] adapt_pend_blk_q;
+  reg adapt_cur_new_q;
+  reg [1:0] adapt_cur_blk_q;
+  reg [1:0] adapt_flush_q;  // epoch starts taken but not yet through the pipeline
+
+  assign adapt_take_data = mimo_take && !mimo_take_tag[BNQ_TAG_PAD];
+  assign adapt_take_estart = adapt_take_data && (mimo_take_tag[BNQ_TAG_ESTART] || !adapt_loaded_q);
+  assign adapt_take_load = adapt_take_data
+      && ((mimo_take_tag[BNQ_TAG_ESTART] && adapt_take_restart) || !adapt_loaded_q);
+  assign adapt_take_off = adapt_take_estart ? {ADAPT_OFF_W{1'b0}} : adapt_take_off_q;
+  assign adapt_take_mask = ({{(ADAPT_OFF_W - 1) {1'b0}}, 1'b1} << (adapt_take_blk_cfg + ADAPT_BLK_MIN_LOG2))
+      - {{(ADAPT_OFF_W - 1) {1'b0}}, 1'b1};
+  assign adapt_take_first = (adapt_take_off & adapt_take_mask) == {ADAPT_OFF_W{1'b0}};
+  assign adapt_take_blk = adapt_take_off[adapt_take_blk_cfg+ADAPT_BLK_MIN_LOG2+:2];
+  assign adapt_take_apply = adapt_take_data && !adapt_take_estart && adapt_take_first
+      && adapt_pend_vld_q && (adapt_take_blk == adapt_pend_blk_q + 2'd2);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      adapt_loaded_q   <= 1'b0;
+      adapt_take_off_q <= {ADAPT_OFF_W{1'b0}};
+    end else if (adapt_take_data) begin
+      adapt_loaded_q   <= 1'b1;
+      adapt_take_off_q <= adapt_take_off + {{(ADAPT_OFF_W - 1) {1'b0}}, 1'b1};
+    end
+  end
+
+  // LIVE TAPS
+  // A load or an update changes the taps at the edge that ends the take, so the taken slot uses them.
+  genvar real_i;
+  generate
+    for (real_i = 0; real_i < ADAPT_REALS; real_i = real_i + 1) begin : g_live
+      localparam ADAPT_K = (real_i / 2) % BNQ_NTAPS;
+      localparam ADAPT_DIST = (ADAPT_K > BNQ_TAP_CENTER) ? ADAPT_K - BNQ_TAP_CENTER : BNQ_TAP_CENTER - ADAPT_K;
+      wire adapt_used;
+
+      assign adapt_used = (2 * ADAPT_DIST + 1) <= adapt_take_ntaps;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          adapt_live_q[real_i] <= {BNQ_TACC_W{1'b0}};
+        end else if (adapt_take_load) begin
+          adapt_live_q[real_i] <= adapt_used
+              ? {csr_taps[real_i*BNQ_TAP_W+:BNQ_TAP_W], {BNQ_TACC_FRAC{1'b0}}} : {BNQ_TACC_W{1'b0}};
+        end else if (adapt_take_apply) begin
+          adapt_live_q[real_i] <= adapt_pend_q[real_i];
+        end
+      end
+
+      assign adapt_taps[real_i*BNQ_TAP_W+:BNQ_TAP_W] = adapt_live_q[real_i][BNQ_TACC_W-1:BNQ_TACC_FRAC];
+    end
+  endgenerate
+
+  // REGRESSOR FIFO
+  // Written at the take of every data slot and read in the same order when its error is ready.
+  reg  [ADAPT_FIFO_AW-1:0] adapt_wr_ptr_q;
+  reg  [ADAPT_FIFO_AW-1:0] adapt_rd_ptr_q;
+  wire                     adapt_fifo_re;
+  wire [   BNQ_REGR_W-1:0] adapt_regr_s7;
+
+  bnq_ram_1r1w #(
+      .DEPTH(ADAPT_FIFO_DEPTH),
+      .WIDTH(BNQ_REGR_W)
+  ) u_regr_fifo (
+      .clk  (clk),
+      .we   (adapt_take_data),
+      .waddr(adapt_wr_ptr_q),
+      .wdata(mimo_regr),
+      .re   (adapt_fifo_re),
+      .raddr(adapt_rd_ptr_q),
+      .rdata(adapt_regr_s7)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      adapt_wr_ptr_q <= {ADAPT_FIFO_AW{1'b0}};
+      adapt_rd_ptr_q <= {ADAPT_FIFO_AW{1'b0}};
+    end else begin
+      if (adapt_take_data) begin
+        adapt_wr_ptr_q <= adapt_wr_ptr_q + {{(ADAPT_FIFO_AW - 1) {1'b0}}, 1'b1};
+      end
+      if (adapt_fifo_re) begin
+        adapt_rd_ptr_q <= adapt_rd_ptr_q + {{(ADAPT_FIFO_AW - 1) {1'b0}}, 1'b1};
+      end
+    end
+  end
+
+  // OUTPUT SIDE SCHEDULE
+  wire [ADAPT_BLK_W-1:0] adapt_out_blk_cfg;
+  reg                    adapt_out_seen_q;
+  reg  [ADAPT_OFF_W-1:0] adapt_out_off_q;
+  wire                   adapt_out_data;
+  wire                   adapt_out_estart;
+  wire [ADAPT_OFF_W-1:0] adapt_out_off;
+  wire [ADAPT_OFF_W-1:0] adapt_out_mask;
+  wire [      CTL_W-1:0] adapt_ctl_s0;
+
+  assign adapt_out_blk_cfg = mimo_tag[BNQ_TAG_EPOCH] ? csr_cfg1[BNQ_CFG_ADAPT_BLK+:ADAPT_BLK_W]
+                                                     : csr_cfg0[BNQ_CFG_ADAPT_BLK+:ADAPT_BLK_W];
+  assign adapt_out_data = mimo_valid && !mimo_tag[BNQ_TAG_PAD];
+  assign adapt_out_estart = adapt_out_data && (mimo_tag[BNQ_TAG_ESTART] || !adapt_out_seen_q);
+  assign adapt_out_off = adapt_out_estart ? {ADAPT_OFF_W{1'b0}} : adapt_out_off_q;
+  assign adapt_out_mask = ({{(ADAPT_OFF_W - 1) {1'b0}}, 1'b1} << (adapt_out_blk_cfg + ADAPT_BLK_MIN_LOG2))
+      - {{(ADAPT_OFF_W - 1) {1'b0}}, 1'b1};
+
+  assign adapt_ctl_s0[CTL_VALID] = adapt_out_data;
+  assign adapt_ctl_s0[CTL_ESTART] = adapt_out_estart;
+  assign adapt_ctl_s0[CTL_FIRST] = (adapt_out_off & adapt_out_mask) == {ADAPT_OFF_W{1'b0}};
+  assign adapt_ctl_s0[CTL_LAST] = (adapt_out_off & adapt_out_mask) == adapt_out_mask;
+  assign adapt_ctl_s0[CTL_BLK+:2] = adapt_out_off[adapt_out_blk_cfg+ADAPT_BLK_MIN_LOG2+:2];
+  assign adapt_ctl_s0[CTL_EPOCH] = mimo_tag[BNQ_TAG_EPOCH];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      adapt_out_seen_q <= 1'b0;
+      adapt_out_off_q  <= {ADAPT_OFF_W{1'b0}};
+    end else if (adapt_out_data) begin
+      adapt_out_seen_q <= 1'b1;
+      adapt_out_off_q  <= adapt_out_off + {{(ADAPT_OFF_W - 1) {1'b0}}, 1'b1};
+    end
+  end
+
+  // CONTROL PIPELINE
+  reg [CTL_W-1:0] adapt_ctl_q[1:ADAPT_LAST_STAGE];
+  integer stage;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (stage = 1; stage <= ADAPT_LAST_STAGE; stage = stage + 1) begin
+        adapt_ctl_q[stage] <= {CTL_W{1'b0}};
+      end
+    end else begin
+      adapt_ctl_q[1] <= adapt_ctl_s0;
+      for (stage = 2; stage <= ADAPT_LAST_STAGE; stage = stage + 1) begin
+        adapt_ctl_q[stage] <= adapt_ctl_q[stage-1];
+      end
+    end
+  end
+
+  assign adapt_fifo_re = adapt_ctl_q[ADAPT_ERR_STAGES][CTL_VALID];
+
+  // BLIND ERROR, LANE 0 OF EACH OUTPUT POLARIZATION
+  wire [  BNQ_FMT_W-1:0] adapt_out_fmt;
+  wire [           23:0] adapt_out_cma_r;
+  wire [            3:0] adapt_out_dec_shift;
+  wire [2*BNQ_ERR_W-1:0] adapt_e_s6          [0:BNQ_POLS-1];
+  wire [            1:0] adapt_clip_s6       [0:BNQ_POLS-1];
+
+  assign adapt_out_fmt = mimo_tag[BNQ_TAG_EPOCH] ? csr_cfg1[BNQ_CFG_FMT+:BNQ_FMT_W]
+                                                 : csr_cfg0[BNQ_CFG_FMT+:BNQ_FMT_W];
+  assign adapt_out_cma_r = mimo_tag[BNQ_TAG_EPOCH] ? csr_cfg1[BNQ_CFG_CMA_R+:24]
+                                                   : csr_cfg0[BNQ_CFG_CMA_R+:24];
+  assign adapt_out_dec_shift = mimo_tag[BNQ_TAG_EPOCH] ? csr_cfg1[BNQ_CFG_DEC_SHIFT+:4]
+                                                       : csr_cfg0[BNQ_CFG_DEC_SHIFT+:4];
+
+  genvar pol;
+  generate
+    for (pol = 0; pol < BNQ_POLS; pol = pol + 1) begin : g_err
+      bnq_adapt_err u_err (
+          .clk             (clk),
+          .err_fmt_s0      (adapt_out_fmt),
+          .err_cma_r_s0    (adapt_out_cma_r),
+          .err_dec_shift_s0(adapt_out_dec_shift),
+          .err_y_s0        (mimo_data[2*pol*BNQ_MIMO_W+:2*BNQ_MIMO_W]),
+          .err_e_s6        (adapt_e_s6[pol]),
+          .err_clip_s6     (adapt_clip_s6[pol])
+      );
+    end
+  endgenerate
+
+  // STAGE 7: ERROR REGISTER
+  reg [2*BNQ_ERR_W-1:0] adapt_e_s7[0:BNQ_POLS-1];
+  reg [BNQ_SAT_CNT_W-1:0] adapt_sat_err_q;
+  wire [BNQ_SAT_CNT_W-1:0] adapt_clip_count;
+
+  assign adapt_clip_count = {{(BNQ_SAT_CNT_W - 1) {1'b0}}, adapt_clip_s6[0][0]}
+      + {{(BNQ_SAT_CNT_W - 1) {1'b0}}, adapt_clip_s6[0][1]}
+      + {{(BNQ_SAT_CNT_W - 1) {1'b0}}, adapt_clip_s6[1][0]}
+      + {{(BNQ_SAT_CNT_W - 1) {1'b0}}, adapt_clip_s6[1][1]};
+
+  always @(posedge clk) begin
+    adapt_e_s7[0] <= adapt_e_s6[0];
+    adapt_e_s7[1] <= adapt_e_s6[1];
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      adapt_sat_err_q <= {BNQ_SAT_CNT_W{1'b0}};
+    end else begin
+      adapt_sat_err_q <= adapt_ctl_q[ADAPT_ERR_STAGES][CTL_VALID] ? adapt_clip_count : {BNQ_SAT_CNT_W{1'b0}};
+    end
+  end
+
+  assign adapt_sat_err = adapt_sat_err_q;
+
+  // STAGE 8: GRADIENT PRODUCTS
+  // G_qp[k] adds e_q conj(x_p[2m + 7 - k]) over the block.
+  reg signed [ADAPT_G_W-1:0] adapt_g_q[0:ADAPT_REALS-1];
+  genvar q;
+  genvar p;
+  genvar k;
+  generate
+    for (q = 0; q < BNQ_POLS; q = q + 1) begin : g_grad_out
+      for (p = 0; p < BNQ_POLS; p = p + 1) begin : g_grad_in
+        for (k = 0; k < BNQ_NTAPS; k = k + 1) begin : g_grad_tap
+          localparam ADAPT_RE = ((2 * q + p) * BNQ_NTAPS + k) * 2;
+          localparam ADAPT_X = (2 * k + p) * 2 * BNQ_AGC_W;
+          wire signed [BNQ_ERR_W-1:0] adapt_er;
+          wire signed [BNQ_ERR_W-1:0] adapt_ei;
+          wire signed [BNQ_AGC_W-1:0] adapt_xr;
+          wire signed [BNQ_AGC_W-1:0] adapt_xi;
+          reg signed [ADAPT_PROD_W-1:0] adapt_rr_s8;
+          reg signed [ADAPT_PROD_W-1:0] adapt_ii_s8;
+          reg signed [ADAPT_PROD_W-1:0] adapt_ir_s8;
+          reg signed [ADAPT_PROD_W-1:0] adapt_ri_s8;
+          wire signed [ADAPT_G_W-1:0] adapt_gr;
+          wire signed [ADAPT_G_W-1:0] adapt_gi;
+          wire signed [ADAPT_G_W-1:0] adapt_rr;
+          wire signed [ADAPT_G_W-1:0] adapt_ii;
+          wire signed [ADAPT_G_W-1:0] adapt_ir;
+          wire signed [ADAPT_G_W-1:0] adapt_ri;
+
+          assign adapt_er = adapt_e_s7[q][BNQ_ERR_W-1:0];
+          assign adapt_ei = adapt_e_s7[q][2*BNQ_ERR_W-1:BNQ_ERR_W];
+          assign adapt_xr = adapt_regr_s7[ADAPT_X+:BNQ_AGC_W];
+          assign adapt_xi = adapt_regr_s7[ADAPT_X+BNQ_AGC_W+:BNQ_AGC_W];
+
+          always @(posedge clk) begin
+            adapt_rr_s8 <= adapt_er * adapt_xr;
+            adapt_ii_s8 <= adapt_ei * adapt_xi;
+            adapt_ir_s8 <= adapt_ei * adapt_xr;
+            adapt_ri_s8 <= adapt_er * adapt_xi;
+          end
+
+          // STAGE 9: BLOCK SUM
+          assign adapt_rr = {
+            {(ADAPT_G_W - ADAPT_PROD_W) {adapt_rr_s8[ADAPT_PROD_W-1]}}, adapt_rr_s8
+          };
+          assign adapt_ii = {
+            {(ADAPT_G_W - ADAPT_PROD_W) {adapt_ii_s8[ADAPT_PROD_W-1]}}, adapt_ii_s8
+          };
+          assign adapt_ir = {
+            {(ADAPT_G_W - ADAPT_PROD_W) {adapt_ir_s8[ADAPT_PROD_W-1]}}, adapt_ir_s8
+          };
+          assign adapt_ri = {
+            {(ADAPT_G_W - ADAPT_PROD_W) {adapt_ri_s8[ADAPT_PROD_W-1]}}, adapt_ri_s8
+          };
+          assign adapt_gr = adapt_ctl_q[8][CTL_FIRST] ? {ADAPT_G_W{1'b0}} : adapt_g_q[ADAPT_RE];
+          assign adapt_gi = adapt_ctl_q[8][CTL_FIRST] ? {ADAPT_G_W{1'b0}} : adapt_g_q[ADAPT_RE+1];
+
+          always @(posedge clk) begin
+            if (adapt_ctl_q[8][CTL_VALID]) begin
+              adapt_g_q[ADAPT_RE]   <= adapt_gr + (adapt_rr + adapt_ii);
+              adapt_g_q[ADAPT_RE+1] <= adapt_gi + (adapt_ir - adapt_ri);
+            end
+          end
+        end
+      end
+    end
+  endgenerate
+
+  // STAGE 10: BLOCK UPDATE STEP
+  wire [   ADAPT_MU_W-1:0] adapt_mu_s9;
+  wire                     adapt_en_s10;
+  wire [              3:0] adapt_ntaps_s10;
+  reg  [ADAPT_DELTA_W-1:0] adapt_delta_q   [0:ADAPT_REALS-1];
+
+  assign adapt_mu_s9 = adapt_ctl_q[9][CTL_EPOCH] ? csr_cfg1[BNQ_CFG_MU_CMA+:ADAPT_MU_W]
+                                                 : csr_cfg0[BNQ_CFG_MU_CMA+:ADAPT_MU_W];
+  assign adapt_en_s10 = adapt_ctl_q[10][CTL_EPOCH] ? csr_cfg1[BNQ_CFG_ADAPT_EN] : csr_cfg0[BNQ_CFG_ADAPT_EN];
+  assign adapt_ntaps_s10 = adapt_ctl_q[10][CTL_EPOCH] ? csr_cfg1[BNQ_CFG_NTAPS+:4]
+                                                      : csr_cfg0[BNQ_CFG_NTAPS+:4];
+
+  // STAGE 11: ACCUMULATORS
+  wire                   adapt_block_end;
+  wire                   adapt_cur_reset;
+  reg  [ADAPT_REALS-1:0] adapt_clamp_q;
+
+  assign adapt_block_end = adapt_ctl_q[10][CTL_VALID] && adapt_ctl_q[10][CTL_LAST] && adapt_en_s10;
+  assign adapt_cur_reset = adapt_ctl_q[10][CTL_VALID] && adapt_ctl_q[10][CTL_ESTART];
+
+  generate
+    for (real_i = 0; real_i < ADAPT_REALS; real_i = real_i + 1) begin : g_acc
+      localparam ADAPT_K = (real_i / 2) % BNQ_NTAPS;
+      localparam ADAPT_DIST = (ADAPT_K > BNQ_TAP_CENTER) ? ADAPT_K - BNQ_TAP_CENTER : BNQ_TAP_CENTER - ADAPT_K;
+      wire signed [ADAPT_G_W-1:0] adapt_step;
+      wire signed [ADAPT_SUM_W-1:0] adapt_sum;
+      wire adapt_used;
+      wire adapt_high;
+      wire adapt_low;
+
+      assign adapt_step = adapt_g_q[real_i] >>> adapt_mu_s9;
+
+      always @(posedge clk) begin
+        if (adapt_step > ADAPT_DELTA_MAX) begin
+          adapt_delta_q[real_i] <= ADAPT_DELTA_MAX[ADAPT_DELTA_W-1:0];
+        end else if (adapt_step < ADAPT_DELTA_MIN) begin
+          adapt_delta_q[real_i] <= ADAPT_DELTA_MIN[ADAPT_DELTA_W-1:0];
+        end else begin
+          adapt_delta_q[real_i] <= adapt_step[ADAPT_DELTA_W-1:0];
+        end
+      end
+
+      assign adapt_used = (2 * ADAPT_DIST + 1) <= adapt_ntaps_s10;
+      assign adapt_sum = $signed(
+          {{(ADAPT_SUM_W - BNQ_TACC_W) {adapt_cur_q[real_i][BNQ_TACC_W-1]}}, adapt_cur_q[real_i]}
+      ) + $signed(
+          {adapt_delta_q[real_i][ADAPT_DELTA_W-1], adapt_delta_q[real_i]}
+      );
+      assign adapt_high = adapt_sum > ADAPT_ACC_MAX;
+      assign adapt_low = adapt_sum < ADAPT_ACC_MIN;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          adapt_cur_q[real_i]   <= {BNQ_TACC_W{1'b0}};
+          adapt_clamp_q[real_i] <= 1'b0;
+        end else begin
+          adapt_clamp_q[real_i] <= adapt_block_end && adapt_used && (adapt_high || adapt_low);
+          if (adapt_cur_reset) begin
+            adapt_cur_q[real_i] <= adapt_live_q[real_i];
+          end else if (adapt_block_end && adapt_used) begin
+            adapt_cur_q[real_i] <= adapt_high ? ADAPT_ACC_MAX[BNQ_TACC_W-1:0]
+                : adapt_low ? ADAPT_ACC_MIN[BNQ_TACC_W-1:0] : adapt_sum[BNQ_TACC_W-1:0];
+          end
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          adapt_pend_q[real_i] <= {BNQ_TACC_W{1'b0}};
+        end else if (adapt_cur_new_q && !adapt_pend_vld_q && adapt_flush_q == 2'd0) begin
+          adapt_pend_q[real_i] <= adapt_cur_q[real_i];
+        end
+      end
+    end
+  endgenerate
+
+  // UPDATE HAND-OVER
+  // A finished update waits in the pending set until the first take of the block after next. Updates of
+  // an epoch whose successor has already been taken are dropped.
+  wire adapt_hand_over;
+
+  assign adapt_hand_over = adapt_cur_new_q && !adapt_pend_vld_q && (adapt_flush_q == 2'd0);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      adapt_cur_new_q <= 1'b0;
+      adapt_cur_blk_q <= 2'd0;
+      adapt_pend_vld_q <= 1'b0;
+      adapt_pend_blk_q <= 2'd0;
+      adapt_flush_q <= 2'd0;
+    end else begin
+      if (adapt_cur_reset) begin
+        adapt_cur_new_q <= 1'b0;
+      end else if (adapt_block_end) begin
+        adapt_cur_new_q <= 1'b1;
+        adapt_cur_blk_q <= adapt_ctl_q[10][CTL_BLK+:2];
+      end else if (adapt_hand_over) begin
+        adapt_cur_new_q <= 1'b0;
+      end
+
+      if (adapt_take_estart || adapt_take_apply) begin
+        adapt_pend_vld_q <= 1'b0;
+      end else if (adapt_hand_over) begin
+        adapt_pend_vld_q <= 1'b1;
+        adapt_pend_blk_q <= adapt_cur_blk_q;
+      end
+
+      adapt_flush_q <= adapt_flush_q + {1'b0, adapt_take_estart} - {1'b0, adapt_cur_reset};
+    end
+  end
+
+  // LOOP SATURATION COUNT
+  // One update can clamp all 120 values, more than the port carries in a cycle, so the count drains.
+  reg [ADAPT_CNT_W-1:0] adapt_loop_debt_q;
+  reg [ADAPT_CNT_W-1:0] adapt_clamp_count;
+  wire [ADAPT_CNT_W-1:0] adapt_loop_total;
+  wire [ADAPT_CNT_W-1:0] adapt_loop_out;
+  integer clamp_i;
+
+  always @* begin
+    adapt_clamp_count = {ADAPT_CNT_W{1'b0}};
+    for (clamp_i = 0; clamp_i < ADAPT_REALS; clamp_i = clamp_i + 1) begin
+      adapt_clamp_count = adapt_clamp_count + {{(ADAPT_CNT_W - 1) {1'b0}}, adapt_clamp_q[clamp_i]};
+    end
+  end
+
+  assign adapt_loop_total = adapt_loop_debt_q + adapt_clamp_count;
+  assign adapt_loop_out = (adapt_loop_total > {{(ADAPT_CNT_W - BNQ_SAT_CNT_W) {1'b0}}, {BNQ_SAT_CNT_W{1'b1}}})
+      ? {{(ADAPT_CNT_W - BNQ_SAT_CNT_W) {1'b0}}, {BNQ_SAT_CNT_W{1'b1}}} : adapt_loop_total;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      adapt_loop_debt_q <= {ADAPT_CNT_W{1'b0}};
+    end else begin
+      adapt_loop_debt_q <= adapt_loop_total - adapt_loop_out;
+    end
+  end
+
+  assign adapt_sat_loop = adapt_loop_out[BNQ_SAT_CNT_W-1:0];
+
+  // NOT BUILT
+  // Decision-directed adaptation and the singularity rebuild are not implemented in this unit.
+  assign adapt_dd = 1'b0;
+  assign adapt_sing = 1'b0;
+
+endmodule
