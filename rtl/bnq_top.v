@@ -127,8 +127,8 @@ module bnq_top (
 
   bnq_rst_sync u_rst_sync (
       .clk      (clk),
-      .rst_n_in (rst_n),
-      .rst_n_out(rst_sync_n)
+      .rst_n     (rst_n),
+      .rst_sync_n(rst_sync_n)
   );
 
   bnq_csr u_csr (

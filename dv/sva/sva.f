@@ -10,3 +10,9 @@ dv/sva/bnq_mimo_chk.sv
 dv/sva/bnq_adapt_chk.sv
 dv/sva/bnq_mimo_bind.sv
 dv/sva/bnq_adapt_bind.sv
+dv/sva/bnq_cpr_chk.sv
+dv/sva/bnq_cpr_bind.sv
+dv/sva/bnq_csr_chk.sv
+dv/sva/bnq_mon_chk.sv
+dv/sva/bnq_csr_bind.sv
+dv/sva/bnq_mon_bind.sv

@@ -1,0 +1,1128 @@
+module bnq_csr_tb;
+
+  `include "bnq_defs.vh"
+
+  localparam int CycleLimit = 400000;
+  localparam int RandomShapes = 300;
+
+  // ACCESS TYPES OF THE REGISTER TABLE
+  typedef enum int {
+    RO,
+    RW,
+    WO,
+    W1C
+  } access_t;
+
+  typedef struct {
+    string name;
+    logic [15:0] addr;
+    access_t access;
+    logic [31:0] reset;
+    logic [31:0] mask;  // writable bits
+  } reg_entry_t;
+
+  logic clk;
+  logic rst_n;
+
+  // APB
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [15:0] paddr;
+  logic [31:0] pwdata;
+  logic [31:0] prdata;
+  logic pready;
+  logic pslverr;
+  logic irq;
+
+  // SETTINGS
+  logic [BNQ_CFG_W-1:0] csr_cfg0;
+  logic [BNQ_CFG_W-1:0] csr_cfg1;
+  logic [BNQ_SHP_W-1:0] csr_shape0;
+  logic [BNQ_SHP_W-1:0] csr_shape1;
+  logic [BNQ_TAPS_W-1:0] csr_taps;
+  logic csr_enable;
+  logic csr_dp_rst_n;
+  logic csr_epoch;
+  logic csr_land_ok;
+  logic csr_cnt_clear;
+  logic csr_snap;
+
+  // NEIGHBOURS
+  logic csr_wm_req;
+  logic csr_wm_write;
+  logic [11:0] csr_wm_addr;
+  logic [31:0] csr_wm_wdata;
+  logic wm_ack;
+  logic [31:0] wm_rdata;
+  logic [7:0] csr_mon_addr;
+  logic [31:0] mon_rdata;
+  logic in_land;
+  logic in_overrun;
+  logic in_short;
+  logic out_late;
+  logic out_epoch_done;
+  logic mon_slip_evt;
+  logic adapt_sing;
+  logic adapt_dd;
+  logic mon_sat_evt;
+  logic mlp_loaded;
+  logic mlp_bank;
+  logic in_beat;
+  logic out_beat;
+  logic cpr_valid;
+  logic [BNQ_TAG_W-1:0] cpr_tag;
+  logic [1:0] cpr_slip;
+  logic [BNQ_SAT_CNT_W-1:0] sat[12];
+
+  // Events raised by the testbench in the completion cycle of a chosen write
+  logic [15:0] hook_addr;
+  logic hook_overrun;
+  logic hook_sat;
+  logic tb_overrun;
+  logic tb_sat_agc;
+
+  int checks;
+  int errors;
+
+  initial begin
+    clk = 1'b0;
+    forever #1ns clk = ~clk;
+  end
+
+  // DEVICE UNDER TEST
+  bnq_csr u_csr (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .psel          (psel),
+      .penable       (penable),
+      .pwrite        (pwrite),
+      .paddr         (paddr),
+      .pwdata        (pwdata),
+      .prdata        (prdata),
+      .pready        (pready),
+      .pslverr       (pslverr),
+      .irq           (irq),
+      .csr_cfg0      (csr_cfg0),
+      .csr_cfg1      (csr_cfg1),
+      .csr_shape0    (csr_shape0),
+      .csr_shape1    (csr_shape1),
+      .csr_taps      (csr_taps),
+      .csr_enable    (csr_enable),
+      .csr_dp_rst_n  (csr_dp_rst_n),
+      .csr_epoch     (csr_epoch),
+      .csr_land_ok   (csr_land_ok),
+      .csr_cnt_clear (csr_cnt_clear),
+      .csr_snap      (csr_snap),
+      .csr_wm_req    (csr_wm_req),
+      .csr_wm_write  (csr_wm_write),
+      .csr_wm_addr   (csr_wm_addr),
+      .csr_wm_wdata  (csr_wm_wdata),
+      .wm_ack        (wm_ack),
+      .wm_rdata      (wm_rdata),
+      .csr_mon_addr  (csr_mon_addr),
+      .mon_rdata     (mon_rdata),
+      .in_land       (in_land),
+      .in_overrun    (in_overrun),
+      .in_short      (in_short),
+      .out_late      (out_late),
+      .out_epoch_done(out_epoch_done),
+      .mon_slip_evt  (mon_slip_evt),
+      .adapt_sing    (adapt_sing),
+      .adapt_dd      (adapt_dd),
+      .mon_sat_evt   (mon_sat_evt),
+      .mlp_loaded    (mlp_loaded),
+      .mlp_bank      (mlp_bank)
+  );
+
+  bnq_mon u_mon (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .csr_cnt_clear (csr_cnt_clear),
+      .csr_mon_addr  (csr_mon_addr),
+      .mon_rdata     (mon_rdata),
+      .in_beat       (in_beat),
+      .in_overrun    (in_overrun),
+      .in_short      (in_short),
+      .out_beat      (out_beat),
+      .out_late      (out_late),
+      .cpr_valid     (cpr_valid),
+      .cpr_tag       (cpr_tag),
+      .cpr_slip      (cpr_slip),
+      .adapt_sing    (adapt_sing),
+      .in_sat_agc    (sat[0] | {5'd0, tb_sat_agc}),
+      .mimo_sat      (sat[1]),
+      .cpr_sat_nco   (sat[2]),
+      .cpr_sat_out   (sat[3]),
+      .adapt_sat_err (sat[4]),
+      .in_sat_loop   (sat[5]),
+      .adapt_sat_loop(sat[6]),
+      .cpr_sat_loop  (sat[7]),
+      .mlp_sat_in    (sat[8]),
+      .mlp_sat_hid   (sat[9]),
+      .mlp_sat_out   (sat[10]),
+      .out_sat       (sat[11]),
+      .mon_sat_evt   (mon_sat_evt),
+      .mon_slip_evt  (mon_slip_evt)
+  );
+
+  wire hook_cycle = psel && penable && pready && pwrite && (paddr == hook_addr);
+  assign tb_sat_agc = hook_sat && hook_cycle;
+  assign in_overrun = tb_overrun || (hook_overrun && hook_cycle);
+
+  // WEIGHT BANK STUB
+  logic [31:0] bank_mem[1024];
+  int bank_writes;
+
+  initial begin
+    wm_ack = 1'b0;
+    wm_rdata = 32'd0;
+    bank_writes = 0;
+    foreach (bank_mem[i]) bank_mem[i] = 32'hB000_0000 | i;
+    forever begin
+      @(posedge clk);
+      if (csr_wm_req) begin
+        automatic logic write = csr_wm_write;
+        automatic logic [11:0] addr = csr_wm_addr;
+        automatic logic [31:0] data = csr_wm_wdata;
+        repeat ($urandom_range(4)) @(posedge clk);
+        #0.2ns;
+        if (addr[1:0] != 2'b00) fail($sformatf("bank address %h has low bits set", addr));
+        if (write) begin
+          bank_mem[addr[11:2]] = data;
+          bank_writes++;
+        end
+        wm_rdata = bank_mem[addr[11:2]];
+        wm_ack   = 1'b1;
+        @(posedge clk);
+        #0.2ns wm_ack = 1'b0;
+      end
+    end
+  end
+
+  // CHECKING
+  function automatic void fail(string what);
+    errors++;
+    $error("bnq_csr_tb: %s", what);
+  endfunction
+
+  function automatic void check(logic ok, string what);
+    checks++;
+    if (ok !== 1'b1) fail(what);
+  endfunction
+
+  // APB MASTER
+  task automatic apb(input logic write, input logic [15:0] addr, input logic [31:0] wdata,
+                     output logic [31:0] rdata, output logic err, output int waits);
+    @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = addr;
+    pwdata = wdata;
+    @(negedge clk);
+    penable = 1'b1;
+    waits   = 0;
+    forever begin
+      #0.2ns;
+      if (pready === 1'b1) break;
+      waits++;
+      if (waits > 100) begin
+        fail($sformatf("APB access to %h never completed", addr));
+        break;
+      end
+      @(negedge clk);
+    end
+    rdata = prdata;
+    err   = pslverr;
+    @(posedge clk);
+    #0.2ns;
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic wr(input logic [15:0] addr, input logic [31:0] data, input logic err_expected = 0);
+    logic [31:0] rdata;
+    logic err;
+    int waits;
+    apb(1'b1, addr, data, rdata, err, waits);
+    check(err === err_expected, $sformatf(
+          "write %h: pslverr %b, expected %b", addr, err, err_expected));
+  endtask
+
+  task automatic rd(input logic [15:0] addr, output logic [31:0] data,
+                    input logic err_expected = 0);
+    logic err;
+    int   waits;
+    apb(1'b0, addr, 32'd0, data, err, waits);
+    check(err === err_expected, $sformatf(
+          "read %h: pslverr %b, expected %b", addr, err, err_expected));
+  endtask
+
+  task automatic rd_check(input logic [15:0] addr, input logic [31:0] expected, input string what);
+    logic [31:0] data;
+    rd(addr, data);
+    check(data === expected, $sformatf(
+          "%s: read %h gives %h, expected %h", what, addr, data, expected));
+  endtask
+
+  task automatic clear_err();
+    wr(16'h010, 32'hFFFF_FFFF);
+  endtask
+
+  // REGISTER TABLE, TYPED FROM THE SPECIFICATION
+  reg_entry_t table_regs[$];
+
+  function automatic void build_table();
+    table_regs.push_back('{"ID", 16'h000, RO, 32'h424E_5101, 32'h0});
+    table_regs.push_back('{"CTRL", 16'h004, RW, 32'h0, 32'h0000_000B});
+    table_regs.push_back('{"COMMIT", 16'h008, WO, 32'h0, 32'h0});
+    table_regs.push_back('{"STATUS", 16'h00C, RO, 32'h0, 32'h0});
+    table_regs.push_back('{"ERR", 16'h010, W1C, 32'h0, 32'h0});
+    table_regs.push_back('{"IRQ_EN", 16'h014, RW, 32'h0, 32'h0000_03FF});
+    table_regs.push_back('{"LATENCY", 16'h018, RO, 32'd128, 32'h0});
+    table_regs.push_back('{"MODE", 16'h020, RW, 32'h0, 32'h0000_0033});
+    table_regs.push_back('{"AGC", 16'h024, RW, 32'd256 << 16 | 32'd8 << 4 | 32'd1, 32'hFFFF_00F1});
+    table_regs.push_back('{"AGC_TARGET", 16'h028, RW, 32'd32768, 32'h0000_FFFF});
+    table_regs.push_back('{"EQ", 16'h02C, RW, 32'd20 << 24 | 32'd20 << 16 | 32'd15, 32'h1F1F_071F});
+    table_regs.push_back('{"CMA_R", 16'h030, RW, 32'd32768, 32'h00FF_FFFF});
+    table_regs.push_back('{"DD", 16'h034, RW, 32'h0, 32'hFFFF_00F1});
+    table_regs.push_back('{"SING", 16'h038, RW, 32'd14 << 4, 32'h0000_00F1});
+    table_regs.push_back('{"CPR", 16'h03C, RW,
+                         32'd31 << 25 | 32'd16 << 20 | 32'd7 << 8 | 32'd2 << 4 | 32'd1,
+                         32'h3FF7_1F33});
+    table_regs.push_back('{"SLIP", 16'h040, RW, 32'h1C00, 32'h0000_FFFF});
+    table_regs.push_back('{"NCO_F0", 16'h044, RW, 32'h0, 32'h00FF_FFFF});
+    table_regs.push_back('{"OUTP", 16'h048, RW, 32'd2, 32'h0000_0303});
+    for (int b = 0; b < 2; b++) begin
+      table_regs.push_back('{$sformatf("SHAPE0[%0d]", b), 16'h080 + 16'h10 * b, RW, 32'h0,
+                           32'h3F3F_3F3F});
+      table_regs.push_back('{$sformatf("SHAPE1[%0d]", b), 16'h084 + 16'h10 * b, RW, 32'h0,
+                           32'h0F7F_FFFF});
+    end
+    for (int c = 0; c < 8 + BNQ_SP_N; c++) begin
+      table_regs.push_back('{$sformatf("CNT[%0d]", c), 16'h100 + 16'(4 * c), RO, 32'h0, 32'h0});
+    end
+    for (int f = 0; f < 4; f++) begin
+      for (int k = 0; k < 15; k++) begin
+        table_regs.push_back('{$sformatf("TAP[%0d][%0d]", f, k), 16'h400 + 16'(4 * (16 * f + k)),
+                             RW, ((f == 0 || f == 3) && k == 7) ? 32'd1024 : 32'd0, 32'h0FFF_0FFF});
+      end
+    end
+  endfunction
+
+  // TEST: RESET VALUES AND ACCESS TYPES
+  task automatic test_register_table();
+    logic [31:0] data;
+    foreach (table_regs[i]) begin
+      rd_check(table_regs[i].addr, table_regs[i].access == WO ? 32'h0 : table_regs[i].reset, {
+               table_regs[i].name, " reset value"});
+    end
+    foreach (table_regs[i]) begin
+      if (table_regs[i].access == RW) begin
+        if (table_regs[i].addr == 16'h004) continue;  // CTRL is exercised on its own
+        wr(table_regs[i].addr, 32'hFFFF_FFFF);
+        rd_check(table_regs[i].addr, table_regs[i].mask, {table_regs[i].name, " ones"});
+        wr(table_regs[i].addr, 32'h0);
+        rd_check(table_regs[i].addr, 32'h0, {table_regs[i].name, " zeros"});
+        wr(table_regs[i].addr, table_regs[i].reset);
+        rd_check(table_regs[i].addr, table_regs[i].reset, {table_regs[i].name, " restored"});
+      end else if (table_regs[i].access == RO) begin
+        wr(table_regs[i].addr, 32'hFFFF_FFFF);
+        rd_check(table_regs[i].addr, table_regs[i].reset, {table_regs[i].name, " read only"});
+      end
+    end
+
+    // CTRL fields
+    wr(16'h004, 32'h0000_0009);
+    rd_check(16'h004, 32'h0000_0009, "CTRL ENABLE and SNAP");
+    check(csr_enable === 1'b1 && csr_snap === 1'b1, "CTRL outputs follow the register");
+    wr(16'h004, 32'h0000_0004);
+    rd_check(16'h004, 32'h0, "CTRL CNT_CLEAR reads 0");
+    check(csr_enable === 1'b0 && csr_snap === 1'b0, "CTRL outputs cleared");
+    rd_check(16'h010, 32'h0, "no error after legal accesses");
+  endtask
+
+  // TEST: UNMAPPED ADDRESSES
+  task automatic test_unmapped();
+    logic [15:0] holes[] = '{
+        16'h01C,
+        16'h04C,
+        16'h07C,
+        16'h088,
+        16'h08C,
+        16'h098,
+        16'h0A0,
+        16'h0FC,
+        16'h148,
+        16'h17C,
+        16'h180,
+        16'h18C,
+        16'h190,
+        16'h43C,
+        16'h47C,
+        16'h4FC,
+        16'h500,
+        16'h5FC,
+        16'h600,
+        16'h63C,
+        16'h6EC,
+        16'h700,
+        16'h0800,
+        16'h0FFC,
+        16'h2000,
+        16'hFFFC
+    };
+    logic [31:0] data;
+    foreach (holes[i]) begin
+      clear_err();
+      rd(holes[i], data, 1'b1);
+      check(data === 32'h0, $sformatf("unmapped read %h returns %h", holes[i], data));
+      rd_check(16'h010, 32'h200, $sformatf("ERR.APB after unmapped read %h", holes[i]));
+      clear_err();
+      wr(holes[i], 32'hFFFF_FFFF, 1'b1);
+      rd_check(16'h010, 32'h200, $sformatf("ERR.APB after unmapped write %h", holes[i]));
+    end
+    // Byte-address bits 1:0 are ignored.
+    rd_check(16'h003, 32'h424E_5101, "ID with low address bits set");
+    clear_err();
+    rd_check(16'h010, 32'h0, "ERR cleared");
+  endtask
+
+  // TEST: STICKY ERRORS, W1C AND INTERRUPT
+  task automatic pulse(ref logic sig);
+    @(negedge clk) sig = 1'b1;
+    @(negedge clk) sig = 1'b0;
+    repeat (2) @(negedge clk);
+  endtask
+
+  task automatic test_errors();
+    logic [31:0] data;
+    clear_err();
+    wr(16'h014, 32'h0);
+    pulse(tb_overrun);
+    rd_check(16'h010, 32'h001, "ERR.OVERRUN");
+    check(irq === 1'b0, "irq off while IRQ_EN is 0");
+    wr(16'h014, 32'h001);
+    #0.2ns check(irq === 1'b1, "irq from OVERRUN");
+    wr(16'h010, 32'h001);
+    #0.2ns check(irq === 1'b0, "irq falls after W1C");
+    rd_check(16'h010, 32'h000, "ERR.OVERRUN cleared");
+    pulse(out_late);
+    pulse(adapt_sing);
+    pulse(in_short);
+    rd_check(16'h010, 32'h182, "LATE, SING and SHORT");
+    wr(16'h010, 32'h080);
+    rd_check(16'h010, 32'h102, "W1C clears only the written bit");
+    clear_err();
+
+    // Saturation and slip events come through the monitor.
+    @(negedge clk) sat[9] = 6'd3;
+    @(negedge clk) sat[9] = 6'd0;
+    @(negedge clk) {cpr_valid, cpr_tag, cpr_slip} = {1'b1, 8'h00, 2'b10};
+    @(negedge clk) {cpr_valid, cpr_tag, cpr_slip} = {1'b0, 8'h00, 2'b00};
+    repeat (3) @(negedge clk);
+    rd_check(16'h010, 32'h060, "SAT and SLIP from the monitor");
+    clear_err();
+
+    // An event in the W1C cycle keeps the bit.
+    pulse(tb_overrun);
+    hook_addr = 16'h010;
+    hook_overrun = 1'b1;
+    wr(16'h010, 32'h001);
+    hook_overrun = 1'b0;
+    rd_check(16'h010, 32'h001, "OVERRUN in the W1C cycle stays set");
+    hook_sat = 1'b1;
+    wr(16'h010, 32'h001);
+    hook_sat = 1'b0;
+    repeat (2) @(negedge clk);
+    rd_check(16'h010, 32'h020, "OVERRUN cleared, SAT one cycle behind the clear");
+    clear_err();
+    wr(16'h014, 32'h3FF);
+    for (int b = 0; b < 10; b++) begin
+      wr(16'h014, 32'h1 << b);
+      #0.2ns check(irq === 1'b0, $sformatf("irq off with ERR clear, enable %0d", b));
+    end
+    wr(16'h014, 32'h0);
+    rd(16'h01C, data, 1'b1);
+    wr(16'h014, 32'h200);
+    #0.2ns check(irq === 1'b1, "irq from ERR.APB");
+    wr(16'h014, 32'h1FF);
+    #0.2ns check(irq === 1'b0, "irq masked");
+    wr(16'h014, 32'h0);
+    clear_err();
+  endtask
+
+  // SETTINGS SET EXPECTED FROM THE SHADOW WORDS
+  function automatic logic [BNQ_CFG_W-1:0] expected_set(logic [31:0] w[11], logic restart);
+    logic [BNQ_CFG_W-1:0] s;
+    s = '0;
+    s[BNQ_CFG_RATE+:2] = w[0][1:0];
+    s[BNQ_CFG_FMT+:2] = w[0][5:4];
+    s[BNQ_CFG_AGC_EN] = w[1][0];
+    s[BNQ_CFG_AGC_SHIFT+:4] = w[1][7:4];
+    s[BNQ_CFG_AGC_INIT+:16] = w[1][31:16];
+    s[BNQ_CFG_AGC_TARGET+:16] = w[2][15:0];
+    s[BNQ_CFG_NTAPS+:4] = w[3][3:0];
+    s[BNQ_CFG_ADAPT_EN] = w[3][4];
+    s[BNQ_CFG_ADAPT_BLK+:3] = w[3][10:8];
+    s[BNQ_CFG_MU_CMA+:5] = w[3][20:16];
+    s[BNQ_CFG_MU_DD+:5] = w[3][28:24];
+    s[BNQ_CFG_CMA_R+:24] = w[4][23:0];
+    s[BNQ_CFG_DD_EN] = w[5][0];
+    s[BNQ_CFG_DD_HOLD+:4] = w[5][7:4];
+    s[BNQ_CFG_DD_THR+:16] = w[5][31:16];
+    s[BNQ_CFG_SING_EN] = w[6][0];
+    s[BNQ_CFG_SING_THR+:4] = w[6][7:4];
+    s[BNQ_CFG_BPS_P+:2] = w[7][1:0];
+    s[BNQ_CFG_BPS_N+:2] = w[7][5:4];
+    s[BNQ_CFG_DEC_SHIFT+:4] = w[7][11:8];
+    s[BNQ_CFG_FD_EN] = w[7][12];
+    s[BNQ_CFG_FD_BLK+:3] = w[7][18:16];
+    s[BNQ_CFG_FD_KI+:5] = w[7][24:20];
+    s[BNQ_CFG_FD_KP+:5] = w[7][29:25];
+    s[BNQ_CFG_SLIP_THR+:16] = w[8][15:0];
+    s[BNQ_CFG_NCO_F0+:24] = w[9][23:0];
+    s[BNQ_CFG_OUT_SHIFT+:2] = w[10][1:0];
+    s[BNQ_CFG_MLP_EN] = w[10][8];
+    s[BNQ_CFG_MLP_BANK] = w[10][9];
+    s[BNQ_CFG_RESTART] = restart;
+    return s;
+  endfunction
+
+  // Legal defaults of the shadow words MODE to OUTP, addresses 0x20 + 4i
+  logic [31:0] shadow[11];
+
+  task automatic write_shadow();
+    for (int i = 0; i < 11; i++) wr(16'h020 + 16'(4 * i), shadow[i]);
+  endtask
+
+  task automatic default_shadow();
+    shadow = '{
+        32'h0000_0000,
+        32'h0100_0081,
+        32'h0000_8000,
+        32'h1414_000F,
+        32'h0000_8000,
+        32'h0000_0000,
+        32'h0000_00E0,
+        32'h3F00_0721,
+        32'h0000_1C00,
+        32'h0000_0000,
+        32'h0000_0002
+    };
+  endtask
+
+  // Commit and report which error bits it raised.
+  task automatic commit(input logic restart, output logic [2:0] refused);
+    logic [31:0] data;
+    clear_err();
+    wr(16'h008, {30'd0, restart, 1'b1});
+    rd(16'h010, data);
+    refused = data[4:2];
+    clear_err();
+  endtask
+
+  // Land a pending commit and finish its epoch change.
+  task automatic land_and_finish();
+    logic [31:0] data;
+    check(csr_land_ok === 1'b1, "land_ok with a pending commit");
+    pulse(in_land);
+    rd(16'h00C, data);
+    check(data[1:0] == 2'b01, $sformatf("after landing STATUS %h: in flight, not pending", data));
+    check(csr_land_ok === 1'b0, "no landing while in flight");
+    pulse(out_epoch_done);
+    rd(16'h00C, data);
+    check(data[1:0] == 2'b00, $sformatf("after epoch done STATUS %h", data));
+  endtask
+
+  task automatic expect_commit(input string what, input logic [2:0] expected_err);
+    logic [2:0] refused;
+    logic [BNQ_CFG_W-1:0] before0;
+    logic [BNQ_CFG_W-1:0] before1;
+    logic epoch;
+    logic restart;
+    restart = 1'($urandom_range(1));
+    before0 = csr_cfg0;
+    before1 = csr_cfg1;
+    epoch   = csr_epoch;
+    commit(restart, refused);
+    check(refused == expected_err, $sformatf(
+          "%s: error bits %b, expected %b", what, refused, expected_err));
+    if (expected_err == 3'b000) begin
+      logic [BNQ_CFG_W-1:0] want;
+      want = expected_set(shadow, restart);
+      check((epoch ? csr_cfg0 : csr_cfg1) === want, $sformatf("%s: set %0d not copied", what, !epoch
+            ));
+      check((epoch ? csr_cfg1 : csr_cfg0) === (epoch ? before1 : before0), $sformatf(
+            "%s: current set changed", what));
+      check(u_csr.csr_pending_q === 1'b1, $sformatf("%s: not pending", what));
+      land_and_finish();
+      check(csr_epoch === !epoch, $sformatf("%s: epoch did not flip", what));
+    end else begin
+      check(csr_cfg0 === before0 && csr_cfg1 === before1, $sformatf("%s: a set changed", what));
+      check(u_csr.csr_pending_q === 1'b0, $sformatf("%s: refused commit pending", what));
+    end
+  endtask
+
+  // TEST: FIELD RANGES
+  task automatic range_case(input string what, input int index, input logic [31:0] value,
+                            input logic legal);
+    logic [31:0] keep;
+    keep = shadow[index];
+    shadow[index] = value;
+    write_shadow();
+    expect_commit(what, legal ? 3'b000 : 3'b001);
+    shadow[index] = keep;
+    wr(16'h020 + 16'(4 * index), keep);
+  endtask
+
+  task automatic test_ranges();
+    default_shadow();
+    write_shadow();
+    expect_commit("defaults", 3'b000);
+    range_case("RATE 2", 0, 32'h02, 1);
+    range_case("RATE 3", 0, 32'h03, 0);
+    range_case("FMT 2", 0, 32'h20, 1);
+    range_case("FMT 3", 0, 32'h30, 0);
+    range_case("NTAPS 3", 3, 32'h1414_0003, 1);
+    range_case("NTAPS 1", 3, 32'h1414_0001, 0);
+    range_case("NTAPS 14", 3, 32'h1414_000E, 0);
+    range_case("NTAPS 0", 3, 32'h1414_0000, 0);
+    range_case("ADAPT_BLK 3", 3, 32'h1414_030F, 1);
+    range_case("ADAPT_BLK 4", 3, 32'h1414_040F, 0);
+    range_case("ADAPT_BLK 7", 3, 32'h1414_070F, 0);
+    shadow[3] = 32'h1414_010F;
+    range_case("DD.EN with ADAPT_BLK 1", 5, 32'h0001_0011, 0);
+    shadow[3] = 32'h1414_020F;
+    range_case("DD.EN with ADAPT_BLK 2", 5, 32'h0001_0011, 1);
+    default_shadow();
+    range_case("BPS_P 2", 7, 32'h3F00_0722, 1);
+    range_case("BPS_P 3", 7, 32'h3F00_0723, 0);
+    range_case("DEC 4", 7, 32'h3F00_0421, 0);
+    range_case("DEC 5", 7, 32'h3F00_0521, 1);
+    range_case("DEC 9 QPSK", 7, 32'h3F00_0921, 1);
+    range_case("DEC 10 QPSK", 7, 32'h3F00_0A21, 0);
+    shadow[0] = 32'h10;
+    range_case("DEC 8 16QAM", 7, 32'h3F00_0821, 1);
+    range_case("DEC 9 16QAM", 7, 32'h3F00_0921, 0);
+    range_case("16QAM FD_BLK 1", 7, 32'h3F01_1721, 0);
+    range_case("16QAM FD_BLK 2", 7, 32'h3F02_1721, 1);
+    range_case("16QAM FD_BLK 1 with FD off", 7, 32'h3F01_0721, 1);
+    shadow[0] = 32'h20;
+    range_case("DEC 7 64QAM", 7, 32'h3F00_0721, 1);
+    range_case("DEC 8 64QAM", 7, 32'h3F00_0821, 0);
+    range_case("64QAM FD_BLK 0", 7, 32'h3F00_1721, 0);
+    shadow[0] = 32'h00;
+    range_case("QPSK FD_BLK 0", 7, 32'h3F00_1721, 1);
+    default_shadow();
+    write_shadow();
+  endtask
+
+  // NETWORK COST, WRITTEN FROM THE TILE RULE OF THE SPECIFICATION
+  function automatic int tiles(int fan_in, int width);
+    return ((fan_in + 3) / 4) * ((width + 3) / 4);
+  endfunction
+
+  function automatic int shape_cost(int win, int layers, int h[3]);
+    int cost;
+    int fan_in;
+    cost   = 0;
+    fan_in = 4 * win;
+    for (int l = 0; l < layers; l++) begin
+      cost += 16 * tiles(fan_in, h[l]);
+      fan_in = h[l];
+    end
+    cost += 16 * tiles(fan_in, 4);
+    return cost;
+  endfunction
+
+  function automatic logic [31:0] shape0_word(int win, int layers, int h[3]);
+    return 32'(win) | 32'(layers) << 4 | 32'(h[0]) << 8 | 32'(h[1]) << 16 | 32'(h[2]) << 24;
+  endfunction
+
+  int budget[3] = '{384, 768, 1536};
+
+  task automatic shape_case(input string what, input int rate, input int bank, input int win,
+                            input int layers, input int h[3], input logic [2:0] expected);
+    logic [31:0] word;
+    word = shape0_word(win, layers, h);
+    wr(16'h080 + 16'(16 * bank), word);
+    wr(16'h084 + 16'(16 * bank), 32'($urandom) & 32'h0F7F_FFFF);
+    shadow[0]  = 32'(rate);
+    shadow[10] = 32'h100 | 32'(bank) << 9;
+    write_shadow();
+    expect_commit(what, expected);
+    // Leave the network off so that the bank unlocks again.
+    shadow[10] = 32'h2;
+    write_shadow();
+    expect_commit({what, ", network off again"}, 3'b000);
+  endtask
+
+  task automatic test_budget();
+    int h[3];
+    default_shadow();
+    // Hand-worked cases: tiles per layer are ceil(F/4) ceil(H/4).
+    h = '{24, 0, 0};
+    shape_case("mode 4 W3 H24, 24 tiles at budget", 0, 0, 3, 1, h, 3'b000);
+    h = '{21, 0, 0};
+    shape_case("mode 4 W3 H21, odd width padded to budget", 0, 1, 3, 1, h, 3'b000);
+    h = '{25, 0, 0};
+    shape_case("mode 4 W3 H25, weight count one over", 0, 0, 3, 1, h, 3'b010);
+    h = '{12, 16, 0};
+    shape_case("mode 4 W3 H12 H16, one tile over", 0, 1, 3, 2, h, 3'b010);
+    h = '{12, 15, 0};
+    shape_case("mode 4 W3 H12 H15, 384 weights but 25 tiles", 0, 0, 3, 2, h, 3'b010);
+    h = '{32, 0, 0};
+    shape_case("mode 2 W5 H32, 48 tiles at budget", 1, 1, 5, 1, h, 3'b000);
+    h = '{24, 0, 0};
+    shape_case("mode 2 W7 H24, 48 tiles at budget", 1, 0, 7, 1, h, 3'b000);
+    h = '{20, 0, 0};
+    shape_case("mode 2 W9 H20, 50 tiles", 1, 0, 9, 1, h, 3'b010);
+    h = '{24, 24, 0};
+    shape_case("mode 1 W9 H24 H24, 96 tiles at budget", 2, 1, 9, 2, h, 3'b000);
+    h = '{32, 32, 32};
+    shape_case("mode 1 W9 H32 H32 H32, 208 tiles", 2, 0, 9, 3, h, 3'b010);
+    // Shape ranges apply only to the bank that becomes active.
+    h = '{4, 4, 4};
+    shape_case("W4 illegal", 2, 0, 4, 1, h, 3'b001);
+    shape_case("NL0 illegal", 2, 1, 3, 0, h, 3'b001);
+    h = '{3, 4, 4};
+    shape_case("H1 3 illegal", 2, 0, 3, 1, h, 3'b001);
+    h = '{33, 4, 4};
+    shape_case("H1 33 illegal", 2, 1, 3, 1, h, 3'b001);
+    h = '{4, 2, 40};
+    shape_case("H2 2 illegal with NL2", 2, 0, 3, 2, h, 3'b001);
+    shape_case("H2 and H3 unused with NL1", 2, 0, 3, 1, h, 3'b000);
+    // An over-budget shape in a bank that stays off does not matter.
+    h = '{32, 32, 32};
+    wr(16'h080, shape0_word(9, 3, h));
+    shadow[0]  = 32'h0;
+    shadow[10] = 32'h2;
+    write_shadow();
+    expect_commit("network off, bank 0 over budget", 3'b000);
+    shadow[10] = 32'h200;
+    write_shadow();
+    expect_commit("network off, bank 1 named", 3'b000);
+    // Range and budget failures together
+    shadow[0] = 32'h3;
+    shadow[10] = 32'h100;
+    h = '{32, 32, 32};
+    wr(16'h080, shape0_word(9, 3, h));
+    write_shadow();
+    expect_commit("RATE 3 with a network: range only", 3'b001);
+    shadow[0] = 32'h0;
+    shadow[3] = 32'h1414_000E;
+    write_shadow();
+    expect_commit("NTAPS 14 and over budget", 3'b011);
+
+    // Random legal shapes in every mode against the cost rule
+    default_shadow();
+    for (int n = 0; n < RandomShapes; n++) begin
+      int rate = $urandom_range(2);
+      int bank = $urandom_range(1);
+      int win = 3 + 2 * $urandom_range(3);
+      int layers = $urandom_range(1, 3);
+      int cost;
+      for (int l = 0; l < 3; l++) h[l] = $urandom_range(4, 32);
+      cost = shape_cost(win, layers, h);
+      shape_case($sformatf(
+                 "random mode %0d W%0d NL%0d H %0d %0d %0d cost %0d",
+                 rate,
+                 win,
+                 layers,
+                 h[0],
+                 h[1],
+                 h[2],
+                 cost
+                 ), rate, bank, win, layers, h, cost > budget[rate] ? 3'b010 : 3'b000);
+    end
+    default_shadow();
+    write_shadow();
+  endtask
+
+  // TEST: BUSY, TAP LOCK AND COMMIT REFUSAL
+  task automatic test_busy_and_taps();
+    logic [2:0] refused;
+    logic [31:0] data;
+    logic [BNQ_CFG_W-1:0] before0;
+    logic [BNQ_CFG_W-1:0] before1;
+    default_shadow();
+    write_shadow();
+    // Tap layout on csr_taps
+    for (int f = 0; f < 4; f++) begin
+      for (int k = 0; k < 15; k++) begin
+        logic [11:0] tap_i = 12'($urandom);
+        logic [11:0] tap_q = 12'($urandom);
+        wr(16'h400 + 16'(4 * (16 * f + k)), {4'hF, tap_q, 4'hF, tap_i});
+        check(csr_taps[((15*f+k)*2)*12+:12] === tap_i && csr_taps[((15*f+k)*2+1)*12+:12] === tap_q,
+              $sformatf("csr_taps filter %0d tap %0d", f, k));
+        rd_check(16'h400 + 16'(4 * (16 * f + k)), {4'h0, tap_q, 4'h0, tap_i}, "tap readback");
+      end
+    end
+    wr(16'h438, 32'h0123_0456);
+    commit(1'b0, refused);
+    check(refused == 3'b000, "commit for the busy test");
+    rd(16'h00C, data);
+    check(data[1:0] == 2'b11, $sformatf("BUSY and PENDING after acceptance, STATUS %h", data));
+    clear_err();
+    wr(16'h438, 32'h0BAD_0BAD, 1'b1);
+    rd_check(16'h438, 32'h0123_0456, "tap unchanged while pending");
+    rd_check(16'h010, 32'h200, "ERR.APB from a locked tap write");
+    clear_err();
+    before0 = csr_cfg0;
+    before1 = csr_cfg1;
+    wr(16'h020, 32'h1);  // shadow writes go to the next commit
+    commit(1'b0, refused);
+    check(refused == 3'b100, $sformatf("commit while pending: bits %b", refused));
+    check(csr_cfg0 === before0 && csr_cfg1 === before1, "refused busy commit changed a set");
+
+    // A frame start in the acceptance cycle is ignored by the CSR.
+    pulse(in_land);
+    rd(16'h00C, data);
+    check(data[1:0] == 2'b01, "in flight after landing");
+    wr(16'h438, 32'h0BAD_0BAD, 1'b1);
+    commit(1'b0, refused);
+    check(refused == 3'b100, "commit while in flight");
+    pulse(out_epoch_done);
+    wr(16'h438, 32'h0777_0777);
+    rd_check(16'h438, 32'h0777_0777, "tap writable after BUSY falls");
+    check(csr_cfg0 === before0 && csr_cfg1 === before1, "sets stable through the epoch change");
+    wr(16'h020, 32'h0);
+    // No landing is offered in the acceptance cycle itself.
+    fork
+      begin
+        wait (psel && penable && pready && paddr == 16'h008);
+        #0.1ns check(csr_land_ok === 1'b0, "land_ok in the acceptance cycle");
+        @(posedge clk);
+        #0.1ns check(csr_land_ok === 1'b1, "land_ok after acceptance");
+      end
+      begin
+        commit(1'b0, refused);
+      end
+    join
+    land_and_finish();
+  endtask
+
+  // TEST: BANK LOCKS AND FORWARDING
+  task automatic bank_access(input int bank, input logic write, input logic err_expected,
+                             input string what);
+    logic [15:0] addr;
+    logic [31:0] data;
+    logic [31:0] old_word;
+    int writes;
+    int word = $urandom_range(63);
+    int lane = $urandom_range(7);
+    addr = 16'h1000 + 16'(16'h800 * bank + 32 * word + 4 * lane);
+    old_word = bank_mem[{bank[0], 6'(word), 3'(lane)}];
+    writes = bank_writes;
+    if (write) begin
+      data = $urandom;
+      wr(addr, data, err_expected);
+      if (err_expected) begin
+        check(bank_writes == writes && bank_mem[{bank[0], 6'(word), 3'(lane)}] === old_word, {
+              what, ": locked bank written"});
+      end else begin
+        check(bank_mem[{bank[0], 6'(word), 3'(lane)}] === data, {what, ": bank word not written"});
+        rd_check(addr, data, {what, ": bank read back"});
+      end
+    end else begin
+      rd_check(addr, old_word, {what, ": bank read"});
+    end
+  endtask
+
+  task automatic test_banks();
+    logic [2:0] refused;
+    logic [31:0] shape_word;
+    int h[3];
+    default_shadow();
+    write_shadow();
+    mlp_loaded = 1'b0;
+    for (int n = 0; n < 8; n++) begin
+      bank_access(0, 1, 0, "idle bank 0");
+      bank_access(1, 1, 0, "idle bank 1");
+    end
+    clear_err();
+    // A loaded bank whose network the current set disables is writable.
+    mlp_loaded = 1'b1;
+    mlp_bank   = 1'b0;
+    bank_access(0, 1, 0, "loaded but disabled bank 0");
+    bank_access(0, 0, 0, "loaded bank 0 read");
+    mlp_loaded = 1'b0;
+    clear_err();
+
+    // Pending commit naming bank 1
+    h = '{8, 0, 0};
+    wr(16'h090, shape0_word(3, 1, h));
+    shadow[10] = 32'h300;
+    write_shadow();
+    commit(1'b1, refused);
+    check(refused == 3'b000, "commit naming bank 1");
+    bank_access(1, 1, 1, "pending bank 1");
+    wr(16'h090, 32'h0, 1'b1);
+    wr(16'h094, 32'h0, 1'b1);
+    bank_access(1, 0, 0, "pending bank 1 read");
+    bank_access(0, 1, 0, "bank 0 while bank 1 is pending");
+    pulse(in_land);
+    bank_access(1, 1, 1, "bank 1 named by the current set");
+    pulse(out_epoch_done);
+    bank_access(1, 1, 1, "bank 1 current after the change");
+    wr(16'h090, 32'h0, 1'b1);
+    clear_err();
+    // Turning the network off unlocks the bank once the array has dropped it.
+    shadow[10] = 32'h2;
+    write_shadow();
+    commit(1'b0, refused);
+    check(refused == 3'b000, "commit turning the network off");
+    bank_access(1, 1, 1, "bank 1 still named by the current set");
+    rd_check(16'h010, 32'h200, "ERR.APB from locked bank writes");
+    clear_err();
+    land_and_finish();
+    bank_access(1, 1, 0, "bank 1 after the network is off");
+    wr(16'h090, 32'h0);
+    rd_check(16'h090, 32'h0, "SHAPE0 of bank 1 writable again");
+    rd_check(16'h010, 32'h0, "no stray errors in the bank test");
+  endtask
+
+  // TEST: DATAPATH RESET
+  task automatic test_dp_reset();
+    logic [ 2:0] refused;
+    logic [31:0] data;
+    default_shadow();
+    write_shadow();
+    // The reset takes effect in the cycle after the completing write.
+    fork
+      wr(16'h004, 32'h2);
+      begin
+        wait (psel && penable && pready && paddr == 16'h004);
+        #0.1ns check(csr_dp_rst_n === 1'b1, "datapath reset not yet in the write cycle");
+        @(posedge clk);
+        #0.1ns check(csr_dp_rst_n === 1'b0, "datapath reset in the cycle after the write");
+      end
+    join
+    rd(16'h00C, data);
+    check(data[6] === 1'b1, "STATUS.DP_RESET");
+    fork
+      wr(16'h004, 32'h0);
+      begin
+        wait (psel && penable && pready && paddr == 16'h004);
+        #0.1ns check(csr_dp_rst_n === 1'b0, "datapath reset held in the clearing write cycle");
+        @(posedge clk);
+        #0.1ns check(csr_dp_rst_n === 1'b1, "datapath reset released after the clearing write");
+      end
+    join
+
+    // In flight without a network: BUSY falls when DP_RESET returns to 0.
+    commit(1'b0, refused);
+    pulse(in_land);
+    wr(16'h004, 32'h2);
+    rd(16'h00C, data);
+    check(data[0] === 1'b1, "BUSY held during the datapath reset");
+    wr(16'h004, 32'h0);
+    rd(16'h00C, data);
+    check(data[1:0] === 2'b00, "BUSY falls at once without a network");
+
+    // With the network on, BUSY lasts until the reload window is out.
+    shadow[10] = 32'h102;
+    wr(16'h080, 32'h0000_0413);
+    write_shadow();
+    commit(1'b0, refused);
+    check(refused == 3'b000, "commit enabling the network");
+    land_and_finish();
+    wr(16'h004, 32'h2);
+    wr(16'h004, 32'h0);
+    rd(16'h00C, data);
+    check(data[1:0] === 2'b01, "BUSY after the datapath reset with the network on");
+    check(csr_land_ok === 1'b0, "no landing during the reload");
+    wr(16'h400, 32'h0, 1'b1);
+    pulse(out_epoch_done);
+    rd(16'h00C, data);
+    check(data[1:0] === 2'b00, "BUSY falls with the reload window");
+
+    // A pending commit stays pending through the reset.
+    shadow[10] = 32'h2;
+    write_shadow();
+    commit(1'b0, refused);
+    wr(16'h004, 32'h2);
+    wr(16'h004, 32'h0);
+    rd(16'h00C, data);
+    check(data[1:0] === 2'b11, "pending commit survives the datapath reset");
+    check(csr_land_ok === 1'b0, "landing held until the reload window is out");
+    pulse(out_epoch_done);
+    land_and_finish();
+    clear_err();
+  endtask
+
+  // TEST: COUNTERS
+  task automatic test_counters();
+    logic [31:0] want[18];
+    wr(16'h004, 32'h4);
+    repeat (2) @(negedge clk);
+    for (int c = 0; c < 18; c++) want[c] = 0;
+    for (int n = 0; n < 200; n++) begin
+      @(negedge clk);
+      tb_overrun = 1'($urandom);
+      out_late = 1'($urandom);
+      adapt_sing = 1'($urandom);
+      in_short = 1'($urandom);
+      in_beat = 1'($urandom);
+      out_beat = 1'($urandom);
+      cpr_valid = 1'($urandom);
+      cpr_tag = 8'($urandom_range(1)) | 8'h02;
+      cpr_slip = 2'($urandom);
+      foreach (sat[i]) sat[i] = ($urandom_range(3) == 0) ? 6'($urandom) : 6'd0;
+      want[0] += tb_overrun;
+      want[1] += out_late;
+      want[2] += cpr_valid && !cpr_tag[0] && cpr_slip[0];
+      want[3] += cpr_valid && !cpr_tag[0] && cpr_slip[1];
+      want[4] += adapt_sing;
+      want[5] += in_short;
+      want[6] += in_beat;
+      want[7] += out_beat;
+      want[8] += sat[0];
+      want[9] += sat[1];
+      want[10] += sat[2];
+      want[11] += sat[3];
+      want[12] += sat[4];
+      want[13] += sat[5] + sat[6] + sat[7];
+      want[14] += sat[8];
+      want[15] += sat[9];
+      want[16] += sat[10];
+      want[17] += sat[11];
+    end
+    @(negedge clk);
+    {tb_overrun, out_late, adapt_sing, in_short, in_beat, out_beat, cpr_valid} = '0;
+    foreach (sat[i]) sat[i] = 6'd0;
+    for (int c = 0; c < 18; c++)
+      rd_check(16'h100 + 16'(4 * c), want[c], $sformatf("counter %0d", c));
+    clear_err();
+
+    // Saturation: counters are preset just below the top.
+    force u_mon.g_counter[0].count_q = 32'hFFFF_FFF0;
+    @(negedge clk);
+    release u_mon.g_counter[0].count_q;
+    repeat (40) begin
+      @(negedge clk) tb_overrun = 1'b1;
+    end
+    @(negedge clk) tb_overrun = 1'b0;
+    rd_check(16'h100, 32'hFFFF_FFFF, "CNT_OVERRUN saturates");
+    force u_mon.g_counter[13].count_q = 32'hFFFF_FF00;
+    @(negedge clk);
+    release u_mon.g_counter[13].count_q;
+    repeat (3) begin
+      @(negedge clk) {sat[5], sat[6], sat[7]} = {6'd63, 6'd63, 6'd63};
+    end
+    @(negedge clk) {sat[5], sat[6], sat[7]} = '0;
+    rd_check(16'h134, 32'hFFFF_FFFF, "CNT_SAT[LOOP] saturates on a multi-count step");
+    rd_check(16'h000, 32'h424E_5101, "ID between the presets");
+    force u_mon.g_counter[13].count_q = 32'hFFFF_FF00;
+    @(negedge clk);
+    release u_mon.g_counter[13].count_q;
+    @(negedge clk) {sat[5], sat[6], sat[7]} = {6'd63, 6'd63, 6'd63};
+    @(negedge clk) {sat[5], sat[6], sat[7]} = '0;
+    rd_check(16'h134, 32'hFFFF_FF00 + 189, "CNT_SAT[LOOP] sums the three loop counts");
+
+    // Clear wins over an increment in the same cycle.
+    fork
+      wr(16'h004, 32'h4);
+      begin
+        wait (csr_cnt_clear === 1'b1);
+        #0.1ns tb_overrun = 1'b1;
+        sat[11] = 6'd5;
+        @(posedge clk);
+        #0.1ns tb_overrun = 1'b0;
+        sat[11] = 6'd0;
+      end
+    join
+    repeat (2) @(negedge clk);
+    for (int c = 0; c < 18; c++) begin
+      rd_check(16'h100 + 16'(4 * c), 32'h0, $sformatf("counter %0d after clear", c));
+    end
+    clear_err();
+  endtask
+
+  // TEST: APB DURING RESET
+  task automatic test_reset_access();
+    logic [31:0] data;
+    logic err;
+    int waits;
+    @(negedge clk) rst_n = 1'b0;
+    #0.2ns check(pready === 1'b0 && csr_dp_rst_n === 1'b0, "pready and datapath reset in reset");
+    fork
+      apb(1'b0, 16'h018, 32'd0, data, err, waits);
+      begin
+        repeat (5) @(negedge clk);
+        rst_n = 1'b1;
+      end
+    join
+    check(data === 32'd128 && !err, "read across the reset release");
+    check(waits >= 5, $sformatf("read waited %0d cycles across the reset", waits));
+    rd_check(16'h00C, 32'h0, "STATUS after reset");
+    rd_check(16'h010, 32'h0, "ERR after reset");
+    rd_check(16'h100, 32'h0, "counters after reset");
+    rd_check(16'h41C, 32'd1024, "tap XX 7 after reset");
+    check(csr_cfg0 === csr_cfg1 && csr_epoch === 1'b0, "sets after reset");
+  endtask
+
+  // RESULT
+  initial begin
+    psel = 0;
+    penable = 0;
+    pwrite = 0;
+    paddr = 0;
+    pwdata = 0;
+    in_land = 0;
+    tb_overrun = 0;
+    in_short = 0;
+    out_late = 0;
+    out_epoch_done = 0;
+    adapt_sing = 0;
+    adapt_dd = 0;
+    mlp_loaded = 0;
+    mlp_bank = 0;
+    in_beat = 0;
+    out_beat = 0;
+    cpr_valid = 0;
+    cpr_tag = 0;
+    cpr_slip = 0;
+    hook_addr = 16'hFFFF;
+    hook_overrun = 0;
+    hook_sat = 0;
+    foreach (sat[i]) sat[i] = 6'd0;
+    checks = 0;
+    errors = 0;
+    rst_n  = 1'b0;
+    build_table();
+    repeat (4) @(posedge clk);
+    #0.3ns rst_n = 1'b1;
+
+    fork
+      begin
+        test_register_table();
+        test_unmapped();
+        test_errors();
+        test_ranges();
+        test_budget();
+        test_busy_and_taps();
+        test_banks();
+        test_dp_reset();
+        test_counters();
+        test_reset_access();
+      end
+      begin
+        repeat (CycleLimit) @(posedge clk);
+        fail($sformatf("watchdog after %0d cycles", CycleLimit));
+      end
+    join_any
+    disable fork;
+
+    $display("bnq_csr_tb: %0d checks, %0d errors", checks, errors);
+    if (errors == 0 && checks > 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED");
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,21 @@
+bind bnq_csr bnq_csr_chk u_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .psel         (psel),
+    .penable      (penable),
+    .pready       (pready),
+    .pslverr      (pslverr),
+    .irq          (irq),
+    .csr_err_q    (csr_err_q),
+    .csr_irq_en_q (csr_irq_en_q),
+    .csr_cfg0     (csr_cfg0),
+    .csr_cfg1     (csr_cfg1),
+    .csr_dp_rst_n (csr_dp_rst_n),
+    .csr_epoch    (csr_epoch),
+    .csr_land_ok  (csr_land_ok),
+    .csr_busy     (csr_busy),
+    .csr_cnt_clear(csr_cnt_clear),
+    .csr_wm_req   (csr_wm_req),
+    .wm_ack       (wm_ack),
+    .in_land      (in_land)
+);

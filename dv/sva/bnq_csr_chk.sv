@@ -1,0 +1,106 @@
+module bnq_csr_chk (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         psel,
+    input logic         penable,
+    input logic         pready,
+    input logic         pslverr,
+    input logic         irq,
+    input logic [  9:0] csr_err_q,
+    input logic [  9:0] csr_irq_en_q,
+    input logic [175:0] csr_cfg0,
+    input logic [175:0] csr_cfg1,
+    input logic         csr_dp_rst_n,
+    input logic         csr_epoch,
+    input logic         csr_land_ok,
+    input logic         csr_busy,
+    input logic         csr_cnt_clear,
+    input logic         csr_wm_req,
+    input logic         wm_ack,
+    input logic         in_land
+);
+
+  logic wm_outstanding;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wm_outstanding <= 1'b0;
+    end else if (csr_wm_req) begin
+      wm_outstanding <= 1'b1;
+    end else if (wm_ack) begin
+      wm_outstanding <= 1'b0;
+    end
+  end
+
+  // APB HANDSHAKE
+  a_ready_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) pready |-> psel && penable)
+  else $error("bnq_csr: pready outside an access phase");
+
+  a_error_with_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> pready)
+  else $error("bnq_csr: pslverr without pready");
+
+  a_no_x :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {pready, pslverr, irq, csr_epoch, csr_land_ok, csr_dp_rst_n, csr_wm_req}
+  ))
+  else $error("bnq_csr: X on a control output");
+
+  a_ready_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !pready && !csr_dp_rst_n)
+  else $error("bnq_csr: pready or the datapath reset released during reset");
+
+  // WEIGHT BANK REQUESTS
+  a_wm_req_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_wm_req |=> !csr_wm_req)
+  else $error("bnq_csr: csr_wm_req longer than one cycle");
+
+  a_wm_req_single :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_wm_req |-> !wm_outstanding)
+  else $error("bnq_csr: second bank request before the answer");
+
+  a_wm_ack_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) wm_ack |-> wm_outstanding)
+  else $error("bnq_csr: wm_ack without a request");
+
+  // EPOCHS
+  a_land_allowed :
+  assert property (@(posedge clk) disable iff (!rst_n) in_land |-> csr_land_ok)
+  else $error("bnq_csr: in_land while no landing is allowed");
+
+  a_epoch_flip :
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(csr_epoch) |-> $past(in_land))
+  else $error("bnq_csr: csr_epoch changed without in_land");
+
+  a_land_ok_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_land_ok |-> csr_busy)
+  else $error("bnq_csr: csr_land_ok without a pending commit");
+
+  // A set changes only at acceptance, which needs BUSY low.
+  a_cfg0_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+      csr_cfg0
+  ) |-> $past(
+      !csr_busy
+  ) && csr_epoch)
+  else $error("bnq_csr: settings set 0 changed while in use");
+
+  a_cfg1_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+      csr_cfg1
+  ) |-> $past(
+      !csr_busy
+  ) && !csr_epoch)
+  else $error("bnq_csr: settings set 1 changed while in use");
+
+  // CONTROL OUTPUTS
+  a_cnt_clear_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_cnt_clear |=> !csr_cnt_clear)
+  else $error("bnq_csr: csr_cnt_clear longer than one cycle");
+
+  a_irq_level :
+  assert property (@(posedge clk) disable iff (!rst_n) irq == |(csr_err_q & csr_irq_en_q))
+  else $error("bnq_csr: irq does not follow ERR and IRQ_EN");
+
+endmodule
