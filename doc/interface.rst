@@ -268,14 +268,15 @@ There are two weight banks, each with its shape registers. ``OUTP.MLP_EN`` and
 ``OUTP.MLP_BANK`` of the pending set say which bank runs. The MLP array holds
 one copy of the network. It reloads at an epoch boundary when the MLP is
 enabled in the new set and either the bank differs from the loaded one, the
-mode changes, or nothing is loaded. A reload takes the array out of service
+mode changes, or nothing is loaded. An epoch that disables the MLP unloads the
+array, so enabling it again always reloads. A reload takes the array out of service
 for exactly K = 128 data slots from the boundary slot. Those symbols get no
 correction, and their beats carry ``NOCORR``.
 
-A bank is writable over APB only when it is neither active (enabled and
-loaded, or named by the current set) nor named by a pending commit. Writes to
-such a bank, its words or its shape registers get ``PSLVERR`` and change
-nothing. The shape that was checked at commit is therefore the shape that is
+A bank is locked when the current settings set enables the MLP with that
+bank, and, while ``STATUS.BUSY`` is set, also when the other set (the pending
+one, or the one being replaced) enables the MLP with it. Writes to a locked
+bank, its words or its shape registers get ``PSLVERR`` and change nothing. The shape that was checked at commit is therefore the shape that is
 loaded. Reads of either bank are always allowed.
 
 Resets

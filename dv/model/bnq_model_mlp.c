@@ -32,6 +32,7 @@ int bnq_mlp_step(bnq_eng *e) {
 
   /* reload at an epoch start, decided once */
   if (s->estart && !s->estart_seen) {
+    if (!c->mlp_en) e->mlp_loaded = 0;
     int reload = c->mlp_en && (!e->mlp_loaded || e->mlp_bank != c->mlp_bank || e->mlp_rate != c->rate);
     if (reload) {
       memcpy(e->mlp_w, e->bank_mem[c->mlp_bank], sizeof(e->mlp_w));
