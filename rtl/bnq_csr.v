@@ -264,6 +264,7 @@ module bnq_csr (
   reg csr_epoch_q;
   reg csr_pending_q;
   reg csr_flight_q;  // epoch change or datapath-reset reload not yet out
+  reg csr_flight_land_q;  // the flight is a landed epoch change
 
   wire csr_busy = csr_pending_q || csr_flight_q;
   wire [BNQ_CFG_W-1:0] csr_cfg_current = csr_epoch_q ? csr_cfg1_q : csr_cfg0_q;
@@ -279,7 +280,8 @@ module bnq_csr (
       localparam [0:0] BANK_ID = bank;
       assign csr_bank_lock[bank] =
           (csr_current_mlp_en && (csr_cfg_current[BNQ_CFG_MLP_BANK] == BANK_ID)) ||
-          (csr_busy && csr_cfg_other[BNQ_CFG_MLP_EN] && (csr_cfg_other[BNQ_CFG_MLP_BANK] == BANK_ID));
+          ((csr_pending_q || csr_flight_land_q) && csr_cfg_other[BNQ_CFG_MLP_EN] &&
+          (csr_cfg_other[BNQ_CFG_MLP_BANK] == BANK_ID));
     end
   endgenerate
 
@@ -579,8 +581,8 @@ module bnq_csr (
   );
 
   // EPOCHS
-  // A datapath reset abandons the change in flight. The MLP then reloads
-  // under a K window when the current set enables it, and BUSY covers that.
+  // A datapath reset ends the change in flight. The MLP then reloads under a
+  // K window when the current set enables it, and BUSY covers that.
   wire csr_land = in_land && csr_land_ok;
 
   always @(posedge clk or negedge rst_n) begin
@@ -590,6 +592,7 @@ module bnq_csr (
       csr_epoch_q <= 1'b0;
       csr_pending_q <= 1'b0;
       csr_flight_q <= 1'b0;
+      csr_flight_land_q <= 1'b0;
     end else begin
       if (csr_accept && csr_epoch_q) begin
         csr_cfg0_q <= csr_cfg_shadow;
@@ -608,14 +611,18 @@ module bnq_csr (
         csr_pending_q <= 1'b0;
       end
 
+      // BUSY holds while the datapath reset is on and is decided when it ends.
       if (csr_ctrl_dp_reset_q && !csr_ctrl_dp_reset_next) begin
         csr_flight_q <= csr_current_mlp_en;
+        csr_flight_land_q <= 1'b0;
       end else if (csr_ctrl_dp_reset_q) begin
-        csr_flight_q <= csr_flight_q || csr_current_mlp_en;
+        csr_flight_q <= csr_flight_q;
       end else if (csr_land) begin
         csr_flight_q <= 1'b1;
+        csr_flight_land_q <= 1'b1;
       end else if (out_epoch_done) begin
         csr_flight_q <= 1'b0;
+        csr_flight_land_q <= 1'b0;
       end
     end
   end

@@ -2,10 +2,13 @@
 rtl/bnq_rst_sync.v
 rtl/bnq_ram_sp.v
 rtl/bnq_ram_1r1w.v
+rtl/bnq_csr_check.v
 rtl/bnq_csr.v
 rtl/bnq_in.v
 rtl/bnq_agc.v
+rtl/bnq_mimo_lane.v
 rtl/bnq_mimo.v
+rtl/bnq_adapt_err.v
 rtl/bnq_adapt.v
 rtl/bnq_cpr.v
 rtl/bnq_mlp.v
