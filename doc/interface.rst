@@ -409,8 +409,9 @@ Frequency detector
   polarizations into ``E`` for each frequency block of ``2^(CPR.FD_BLK + 5)``
   data slots (32 to 8192, counted from the epoch's first slot). 16QAM and
   64QAM use the decision-aided detector instead: ``a_m = angle(z_m) -
-  angle(d'_m)``, with ``d'_m`` the decision of symbol ``m`` rotated back by the
-  BPS phase, and require a block of at least 128 slots.
+  angle(d_m)``, with ``d_m`` the decision of symbol ``m`` after BPS, so that
+  ``a_m`` follows the carrier phase that BPS removes. They require a block of
+  at least 128 slots.
 
 Loop
   At the end of frequency block ``b``, with ``CPR.FD_EN`` set, the update is
@@ -450,8 +451,7 @@ Output and feedback
   ``v = sat12(rot(z, U >> 6))`` (point ``CPR``) is the linear symbol, and
   ``d = (slice(vr), slice(vi))`` its decision. For lane 0 of each slot the
   decision rotated back into the MIMO frame, ``d_q = rot(derot(d,
-  U >> 6), (theta_j) >> 14)``, feeds DD-LMS. ``d'_m = derot(d, U >> 6)``
-  feeds the decision-aided frequency detector.
+  U >> 6), (theta_j) >> 14)``, feeds DD-LMS.
 
 MLP post-equalizer
 ------------------

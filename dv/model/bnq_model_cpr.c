@@ -164,9 +164,7 @@ int bnq_cpr2_step(bnq_eng *e) {
       } else {
         int dr = bnq_slice(s->v[l][p][0], c->dec_shift, c->fmt);
         int di = bnq_slice(s->v[l][p][1], c->dec_shift, c->fmt);
-        int br, bi;
-        bnq_derot(dr, di, e->unwrap[p] >> 6, &br, &bi);
-        a[p] = (bnq_angle(s->z[l][p][0], s->z[l][p][1]) - bnq_angle(br, bi)) & 0xFFFF;
+        a[p] = (bnq_angle(s->z[l][p][0], s->z[l][p][1]) - bnq_angle(dr, di)) & 0xFFFF;
       }
     }
     fd_symbol(e, s, a);
