@@ -353,12 +353,15 @@ Adaptation works on gradient blocks of ``B = 2^(EQ.ADAPT_BLK + 5)`` data slots
 contributes its first symbol (lane 0, symbol ``m = jS`` of slot ``j``). For that
 symbol and each output polarization ``q``:
 
-- CMA (QPSK, or before the switch to DD for any format): ``r = |y_q|^2``,
+- CMA (acquisition for every format): ``r = |y_q|^2``,
   ``e_q = sat16(rnd(y_q (CMA_R - r), 2 DEC_SHIFT - 2))`` (point ``ERR``).
-- RDE (16QAM and 64QAM before the switch): as CMA, with ``CMA_R`` replaced by
-  the ring radius ``c A^2`` nearest to ``r``, where ``c`` runs over 2, 10, 18
-  (16QAM) or 2, 10, 18, 26, 34, 50, 58, 74, 98 (64QAM); a tie takes the smaller
-  ring.
+- RDE (16QAM and 64QAM, once ``16 EQ.CMA_BLOCKS`` gradient blocks have ended
+  since the adaptation started): as CMA, with ``CMA_R`` replaced by the ring
+  radius ``c A^2`` nearest to ``r``, where ``c`` runs over 2, 10, 18 (16QAM)
+  or 2, 10, 18, 26, 34, 50, 58, 74, 98 (64QAM); a tie takes the smaller ring.
+  ``CMA_BLOCKS`` of 0 starts RDE at once. QPSK stays on CMA. Blocks are
+  counted while ``EQ.ADAPT_EN`` is set, and the count survives an epoch start
+  without ``RESTART``.
 - DD-LMS (after the switch): ``e_q = sat16(d_q - y_q)``, where ``d_q`` is the
   decision of the symbol rotated back into the MIMO output frame (see carrier
   recovery).
@@ -379,7 +382,8 @@ Switch to DD
   polarizations. When that sum shifted right by ``log2(B)`` is below
   ``DD.THR`` for ``DD.HOLD`` consecutive blocks, adaptation uses DD from the
   next block on, and ``STATUS.DD`` is set. It stays in DD until a ``RESTART``
-  or a reset. DD requires ``B >= 128``.
+  or a reset. The adaptation starts (CMA, block count 0) at either reset and at
+  a ``RESTART``. DD requires ``B >= 128``.
 
 Polarization singularity
   With ``SING.EN`` set, at each block end the unit computes
@@ -559,7 +563,8 @@ Offset    Name             Fields                                       Reset   
                                                                         INIT 256
 0x028     ``AGC_TARGET``   [15:0]                                       32768                 any
 0x02C     ``EQ``           [3:0] NTAPS, [4] ADAPT_EN, [10:8]            NTAPS 15, others 0    NTAPS odd 3..15,
-                           ADAPT_BLK, [20:16] MU_CMA, [28:24] MU_DD     but MU 20             ADAPT_BLK 0..3
+                           ADAPT_BLK, [15:12] CMA_BLOCKS, [20:16]       but MU 20             ADAPT_BLK 0..3
+                           MU_CMA, [28:24] MU_DD
 0x030     ``CMA_R``        [23:0]                                       32768                 any
 0x034     ``DD``           [0] EN, [7:4] HOLD, [31:16] THR              0                     EN needs ADAPT_BLK >= 2
 0x038     ``SING``         [0] EN, [7:4] THR                            THR 14                any

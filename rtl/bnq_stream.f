@@ -10,7 +10,17 @@ rtl/bnq_mimo_lane.v
 rtl/bnq_mimo.v
 rtl/bnq_adapt_err.v
 rtl/bnq_adapt.v
+rtl/bnq_cpr_angle.v
+rtl/bnq_cpr_nco.v
+rtl/bnq_cpr_fd.v
+rtl/bnq_cpr_metric.v
+rtl/bnq_cpr_bps.v
+rtl/bnq_cpr_out.v
 rtl/bnq_cpr.v
+rtl/bnq_mlp_tile.v
+rtl/bnq_mlp_post.v
+rtl/bnq_mlp_array.v
+rtl/bnq_mlp_window.v
 rtl/bnq_mlp.v
 rtl/bnq_wmem.v
 rtl/bnq_mon.v

@@ -61,6 +61,7 @@
 #define BNQ_EQ_NTAPS(v) ((v) & 0xFu)
 #define BNQ_EQ_ADAPT_EN (1u << 4)
 #define BNQ_EQ_ADAPT_BLK(v) (((v) & 0x7u) << 8)
+#define BNQ_EQ_CMA_BLOCKS(v) (((v) & 0xFu) << 12)
 #define BNQ_EQ_MU_CMA(v) (((v) & 0x1Fu) << 16)
 #define BNQ_EQ_MU_DD(v) (((v) & 0x1Fu) << 24)
 

@@ -94,7 +94,8 @@ localparam BNQ_CFG_OUT_SHIFT = 171;  // 2
 localparam BNQ_CFG_MLP_EN = 173;  // 1
 localparam BNQ_CFG_MLP_BANK = 174;  // 1
 localparam BNQ_CFG_RESTART = 175;  // 1
-localparam BNQ_CFG_W = 176;
+localparam BNQ_CFG_CMA_BLOCKS = 176;  // 4
+localparam BNQ_CFG_W = 180;
 
 // MLP SHAPE DESCRIPTOR (one per bank, from SHAPE0 to SHAPE2)
 localparam BNQ_SHP_WIN = 0;  // 4, window W

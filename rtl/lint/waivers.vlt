@@ -57,3 +57,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/bnq_cpr_metric.v" -match "*'rot_re'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bnq_cpr_metric.v" -match "*'rot_im'*"
 // The phase step is a PH24 value, so only its low 24 bits are kept.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bnq_cpr_fd.v" -match "*'upd1_prop'*"
+// The fourth-power detector has no decision input.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bnq_cpr_fd.v" -match "*'src_ref'*"
