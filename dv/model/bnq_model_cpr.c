@@ -201,6 +201,10 @@ typedef struct {
   long lstart;
   int started;
   long p_get;
+  long data_in, data_out;  /* data slots fed and returned */
+  long pad_at[256];        /* data slots before each queued pad, oldest first */
+  int pad_tag[256];
+  int pad_head, pad_count;
 } cpr_ref;
 
 void *bnq_ref_cpr_new(void) {
@@ -219,12 +223,12 @@ void bnq_ref_cpr_slot(void *h, const svBitVecVal *cfg, int tag, const int *y) {
 
   bnq_slot *s;
   if ((tag >> 0) & 1) {
+    /* Pads never enter the engine, because its loops count data slots only. */
     bnq_eng_close_seg(e);
     r->have_seg = 0;
-    s = bnq_eng_push(e);
-    s->pad = 1;
-    s->tag = tag;
-    s->cfg = c;
+    int i = (r->pad_head + r->pad_count++) % 256;
+    r->pad_at[i] = r->data_in;
+    r->pad_tag[i] = tag;
   } else {
     int parity = (tag >> 2) & 1;
     int estart = (tag >> 6) & 1, sstart = (tag >> 7) & 1;
@@ -247,6 +251,7 @@ void bnq_ref_cpr_slot(void *h, const svBitVecVal *cfg, int tag, const int *y) {
     if (s->estart) r->lstart = g;
     s->lstart = r->lstart;
     r->started = 1;
+    r->data_in++;
     memcpy(s->y, y, sizeof(int) * 16);
   }
   e->p_mimo = e->base + e->count;
@@ -257,8 +262,19 @@ int bnq_ref_cpr_get(void *h, int *tag, int *v, int *slip, int *fb, int *sat_nco,
   cpr_ref *r = h;
   bnq_eng *e = &r->eng;
   bnq_eng_pump(e);
+  if (r->pad_count > 0 && r->pad_at[r->pad_head] == r->data_out) {
+    *tag = r->pad_tag[r->pad_head];
+    r->pad_head = (r->pad_head + 1) % 256;
+    r->pad_count--;
+    memset(v, 0, sizeof(int) * 16);
+    slip[0] = slip[1] = 0;
+    memset(fb, 0, sizeof(int) * 4);
+    *sat_nco = *sat_out = 0;
+    return 1;
+  }
   if (r->p_get < e->base) r->p_get = e->base;
   if (r->p_get >= e->p_cpr2) return 0;
+  r->data_out++;
   bnq_slot *s = bnq_eng_slot(e, r->p_get++);
   bnq_eng_trim(e, r->p_get - 64);
   s = bnq_eng_slot(e, r->p_get - 1);
