@@ -59,6 +59,10 @@ module bnq_adapt (
   localparam ADAPT_BLK_MIN_LOG2 = 5;
   localparam ADAPT_ERR_STAGES = 6;
   localparam ADAPT_LAST_STAGE = 10;  // stage whose slot updates the accumulators
+  localparam ADAPT_CMA_BLK_W = 4;
+  localparam ADAPT_CMA_SCALE_LOG2 = 4;  // CMA_BLOCKS counts 16 blocks
+  localparam ADAPT_BLOCKS_W = ADAPT_CMA_BLK_W + ADAPT_CMA_SCALE_LOG2;
+  localparam [ADAPT_BLOCKS_W-1:0] ADAPT_BLOCKS_MAX = {ADAPT_BLOCKS_W{1'b1}};
 
   localparam signed [ADAPT_SUM_W-1:0] ADAPT_ACC_MAX = (1 <<< (BNQ_TACC_W - 1)) - 1;
   localparam signed [ADAPT_SUM_W-1:0] ADAPT_ACC_MIN = -(1 <<< (BNQ_TACC_W - 1));
@@ -258,12 +262,43 @@ module bnq_adapt (
   assign adapt_out_dec_shift = mimo_tag[BNQ_TAG_EPOCH] ? csr_cfg1[BNQ_CFG_DEC_SHIFT+:4]
                                                        : csr_cfg0[BNQ_CFG_DEC_SHIFT+:4];
 
+  // CMA TO RDE SWITCH
+  // Blocks are counted as their last slot leaves the MIMO, ahead of the error pipeline, so the error of
+  // a slot sees every block that ended before it. The count survives an epoch start without RESTART.
+  wire                       adapt_out_en;
+  wire                       adapt_out_restart;
+  wire [ADAPT_CMA_BLK_W-1:0] adapt_out_cma_blocks;
+  wire [ ADAPT_BLOCKS_W-1:0] adapt_out_blocks;
+  wire                       adapt_out_rde;
+  reg  [ ADAPT_BLOCKS_W-1:0] adapt_blocks_q;
+
+  assign adapt_out_en = mimo_tag[BNQ_TAG_EPOCH] ? csr_cfg1[BNQ_CFG_ADAPT_EN] : csr_cfg0[BNQ_CFG_ADAPT_EN];
+  assign adapt_out_restart = mimo_tag[BNQ_TAG_EPOCH] ? csr_cfg1[BNQ_CFG_RESTART] : csr_cfg0[BNQ_CFG_RESTART];
+  assign adapt_out_cma_blocks = mimo_tag[BNQ_TAG_EPOCH] ? csr_cfg1[BNQ_CFG_CMA_BLOCKS+:ADAPT_CMA_BLK_W]
+                                                        : csr_cfg0[BNQ_CFG_CMA_BLOCKS+:ADAPT_CMA_BLK_W];
+  assign adapt_out_blocks = (adapt_out_estart && adapt_out_restart) ? {ADAPT_BLOCKS_W{1'b0}} : adapt_blocks_q;
+  assign adapt_out_rde = (adapt_out_fmt != BNQ_FMT_QPSK)
+      && (adapt_out_blocks >= {adapt_out_cma_blocks, {ADAPT_CMA_SCALE_LOG2{1'b0}}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      adapt_blocks_q <= {ADAPT_BLOCKS_W{1'b0}};
+    end else if (adapt_out_data) begin
+      if (adapt_ctl_s0[CTL_LAST] && adapt_out_en && (adapt_out_blocks != ADAPT_BLOCKS_MAX)) begin
+        adapt_blocks_q <= adapt_out_blocks + {{(ADAPT_BLOCKS_W - 1) {1'b0}}, 1'b1};
+      end else begin
+        adapt_blocks_q <= adapt_out_blocks;
+      end
+    end
+  end
+
   genvar pol;
   generate
     for (pol = 0; pol < BNQ_POLS; pol = pol + 1) begin : g_err
       bnq_adapt_err u_err (
           .clk             (clk),
           .err_fmt_s0      (adapt_out_fmt),
+          .err_rde_s0      (adapt_out_rde),
           .err_cma_r_s0    (adapt_out_cma_r),
           .err_dec_shift_s0(adapt_out_dec_shift),
           .err_y_s0        (mimo_data[2*pol*BNQ_MIMO_W+:2*BNQ_MIMO_W]),

@@ -2,6 +2,7 @@
 module bnq_adapt_err (
     clk,
     err_fmt_s0,
+    err_rde_s0,
     err_cma_r_s0,
     err_dec_shift_s0,
     err_y_s0,
@@ -23,6 +24,7 @@ module bnq_adapt_err (
 
   input wire clk;
   input wire [BNQ_FMT_W-1:0] err_fmt_s0;
+  input wire err_rde_s0;  // ring radius in place of CMA_R
   input wire [ERR_RADIUS_W-1:0] err_cma_r_s0;
   input wire [3:0] err_dec_shift_s0;
   input wire [2*BNQ_MIMO_W-1:0] err_y_s0;  // I in the low half
@@ -41,11 +43,13 @@ module bnq_adapt_err (
   assign err_yi_s0 = err_y_s0[2*BNQ_MIMO_W-1:BNQ_MIMO_W];
 
   reg [BNQ_FMT_W-1:0] err_fmt_s1;
+  reg err_rde_s1;
   reg [ERR_RADIUS_W-1:0] err_cma_r_s1;
   reg [3:0] err_dec_shift_s1;
 
   always @(posedge clk) begin
     err_fmt_s1 <= err_fmt_s0;
+    err_rde_s1 <= err_rde_s0;
     err_cma_r_s1 <= err_cma_r_s0;
     err_dec_shift_s1 <= err_dec_shift_s0;
     err_yr_s1 <= err_yr_s0;
@@ -60,11 +64,13 @@ module bnq_adapt_err (
   reg        [     ERR_R_W-1:0] err_r_s2;
 
   reg        [   BNQ_FMT_W-1:0] err_fmt_s2;
+  reg                           err_rde_s2;
   reg        [ERR_RADIUS_W-1:0] err_cma_r_s2;
   reg        [             3:0] err_dec_shift_s2;
 
   always @(posedge clk) begin
     err_fmt_s2 <= err_fmt_s1;
+    err_rde_s2 <= err_rde_s1;
     err_cma_r_s2 <= err_cma_r_s1;
     err_dec_shift_s2 <= err_dec_shift_s1;
     err_yr_s2 <= err_yr_s1;
@@ -103,7 +109,7 @@ module bnq_adapt_err (
     end
 
     err_r_wide = {{(ERR_CMP_W - ERR_R_W) {1'b0}}, err_r_s2};
-    if (err_fmt_s2 == BNQ_FMT_QPSK) begin
+    if (!err_rde_s2) begin
       err_radius = err_cma_r_s2;
     end else if (err_fmt_s2 == BNQ_FMT_QAM16) begin
       err_radius = err_ring16[0][ERR_RADIUS_W-1:0];

@@ -13,8 +13,8 @@ module bnq_csr (
     output wire          pslverr,
     output wire          irq,
     // SETTINGS
-    output wire [ 175:0] csr_cfg0,
-    output wire [ 175:0] csr_cfg1,
+    output wire [ 179:0] csr_cfg0,
+    output wire [ 179:0] csr_cfg1,
     output wire [  50:0] csr_shape0,
     output wire [  50:0] csr_shape1,
     output wire [1439:0] csr_taps,
@@ -72,7 +72,7 @@ module bnq_csr (
   localparam [31:0] MASK_MODE = 32'h0000_0033;
   localparam [31:0] MASK_AGC = 32'hFFFF_00F1;
   localparam [31:0] MASK_AGC_TARGET = 32'h0000_FFFF;
-  localparam [31:0] MASK_EQ = 32'h1F1F_071F;
+  localparam [31:0] MASK_EQ = 32'h1F1F_F71F;
   localparam [31:0] MASK_CMA_R = 32'h00FF_FFFF;
   localparam [31:0] MASK_DD = 32'hFFFF_00F1;
   localparam [31:0] MASK_SING = 32'h0000_00F1;
@@ -123,6 +123,7 @@ module bnq_csr (
       cfg_pack[BNQ_CFG_NTAPS+:4] = eq[3:0];
       cfg_pack[BNQ_CFG_ADAPT_EN] = eq[4];
       cfg_pack[BNQ_CFG_ADAPT_BLK+:3] = eq[10:8];
+      cfg_pack[BNQ_CFG_CMA_BLOCKS+:4] = eq[15:12];
       cfg_pack[BNQ_CFG_MU_CMA+:5] = eq[20:16];
       cfg_pack[BNQ_CFG_MU_DD+:5] = eq[28:24];
       cfg_pack[BNQ_CFG_DD_EN] = dd[0];

@@ -34,7 +34,7 @@ static int test_snr(void) {
   bnq_chan_out chan;
   uint32_t regs[BNQ_RUN_REGS];
   bnq_run_stats stats;
-  bnq_run_channel(&cfg, 0, 0, 1);
+  bnq_run_channel(&cfg, 0, 1, 1);
   bnq_run_regs(regs, cfg.fmt);
   if (bnq_chan_generate(&cfg, SYMBOLS, &chan)) return 2;
   double *fixed = alloc_symbols(), *ideal = alloc_symbols();
@@ -43,8 +43,9 @@ static int test_snr(void) {
   double snr_fixed = snr(&chan, fixed, STEADY, SYMBOLS - STEADY);
   double snr_double = snr(&chan, ideal, STEADY, SYMBOLS - STEADY);
   double gap = snr_double - snr_fixed;
-  printf("16QAM, Es/N0 %.0f dB, linewidth x T %.0e: fixed-point %.2f dB, double %.2f dB\n", cfg.snr_db,
-         cfg.linewidth, snr_fixed, snr_double);
+  printf("16QAM, Es/N0 %.0f dB, linewidth x T %.0e, random rotation and DGD of half a symbol: fixed-point %.2f dB, "
+         "double %.2f dB\n",
+         cfg.snr_db, cfg.linewidth, snr_fixed, snr_double);
   printf("fixed-point below double by %.2f dB, target at most %.1f dB\n", gap, SNR_GAP_DB);
   return gap <= SNR_GAP_DB ? 0 : 1;
 }

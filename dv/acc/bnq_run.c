@@ -9,9 +9,10 @@
 #include "bnq_regs.h"
 
 /* OPERATING POINT */
-/* QAM acquires with RDE and switches to DD, which needs blocks of 128 slots.
-   The AGC initial gain matches the generator's input RMS of 32 to the AGC
-   target. */
+/* QAM acquires with CMA for 64 blocks (32768 symbols), because RDE from
+   center-spike taps does not separate rotated polarizations, and then uses RDE
+   until the switch to DD, which needs blocks of 128 slots. The AGC initial
+   gain matches the generator's input RMS of 32 to the AGC target. */
 void bnq_run_regs(uint32_t regs[BNQ_RUN_REGS], int fmt) {
   int qam = fmt != BNQ_CHAN_QPSK;
   int dec_shift = fmt == BNQ_CHAN_QPSK ? 7 : 6;
@@ -20,7 +21,8 @@ void bnq_run_regs(uint32_t regs[BNQ_RUN_REGS], int fmt) {
   regs[0] = BNQ_MODE_RATE(BNQ_RATE_4) | BNQ_MODE_FMT((unsigned)fmt);
   regs[1] = BNQ_AGC_EN | BNQ_AGC_SHIFT(8) | BNQ_AGC_INIT(1024);
   regs[2] = 32768;
-  regs[3] = qam ? BNQ_EQ_NTAPS(15) | BNQ_EQ_ADAPT_EN | BNQ_EQ_ADAPT_BLK(2) | BNQ_EQ_MU_CMA(4) | BNQ_EQ_MU_DD(0)
+  regs[3] = qam ? BNQ_EQ_NTAPS(15) | BNQ_EQ_ADAPT_EN | BNQ_EQ_ADAPT_BLK(2) | BNQ_EQ_CMA_BLOCKS(4) |
+                     BNQ_EQ_MU_CMA(4) | BNQ_EQ_MU_DD(0)
               : BNQ_EQ_NTAPS(15) | BNQ_EQ_ADAPT_EN | BNQ_EQ_ADAPT_BLK(0) | BNQ_EQ_MU_CMA(1);
   regs[4] = cma_r;
   regs[5] = qam ? BNQ_DD_EN | BNQ_DD_HOLD(4) | BNQ_DD_THR(3000) : 0;

@@ -3,8 +3,6 @@
 # Each prints its figures with the target and exits 1 when the target is missed.
 ACC_TARGETS := acc_snr acc_converge_qpsk acc_converge_16qam acc_mlp
 TOP_TESTS += $(ACC_TARGETS)
-# RDE from center-spike taps does not separate rotated polarizations (known issue).
-KNOWN_FAIL += acc_converge_16qam
 ACC_DIR = $(BUILD)/acc
 ACC_CC := cc -O2 -std=c11 -Wall
 ACC_INCLUDE := -Idv/model -Idv/acc -Isw

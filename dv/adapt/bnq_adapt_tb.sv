@@ -30,9 +30,10 @@ module bnq_adapt_tb;
 
   localparam int WatchdogCycles = 400000;
   localparam int MaxReports = 20;
-  localparam int Epochs = 6;
+  localparam int Epochs = 7;
   localparam int QpskAmp = 128;  // |y|^2 = CMA_R = 32768 at unit gain
   localparam int QamUnit = 64;  // 16QAM unit for DEC_SHIFT 6
+  localparam int QamCmaR = 54067;  // E|s|^4 / E|s|^2 of 16QAM at that unit
   localparam int EarlySlots = 96;
   localparam int LateSlots = 600;
 
@@ -140,6 +141,9 @@ module bnq_adapt_tb;
   int epoch_seen[Epochs];
   bit epoch_measured[Epochs];
 
+  // Slots whose error used RDE, to show that both QAM epochs switch inside the epoch.
+  int rde_slots[Epochs];
+
   always @(posedge clk) begin
     if (rst_n) begin
       sat_err_got += adapt_sat_err;
@@ -186,6 +190,7 @@ module bnq_adapt_tb;
             end
           end
           epoch_seen[ep]++;
+          if (u_adapt.adapt_out_rde) rde_slots[ep]++;
         end
       end
       outstanding[mimo_tag[BNQ_TAG_EPOCH]]--;
@@ -318,13 +323,20 @@ module bnq_adapt_tb;
     cfg[BNQ_CFG_CMA_R+:24] = 24'd32768;
     cfg[BNQ_CFG_DEC_SHIFT+:4] = (fmt_code == 0) ? 4'd7 : 4'd6;
     cfg[BNQ_CFG_RESTART] = restart;
+    // The QAM epochs run short blocks, so the switch to RDE falls inside them. The second one keeps
+    // the block count of the first, without RESTART, and switches only because of it.
+    if (fmt_code != 0) begin
+      cfg[BNQ_CFG_ADAPT_BLK+:3] = 3'd0;
+      cfg[BNQ_CFG_CMA_R+:24] = 24'(QamCmaR);
+      cfg[BNQ_CFG_CMA_BLOCKS+:4] = restart ? 4'd1 : 4'd4;
+    end
     return cfg;
   endfunction
 
   task automatic run();
     for (int idx = 0; idx < Epochs; idx++) begin
       logic [BNQ_CFG_W-1:0] cfg;
-      bit restart = (idx == 0) || (idx == 2) || (idx == 4) || (idx == 5);
+      bit restart = (idx == 0) || (idx == 2) || (idx == 4) || (idx == 6);
       bit ends_stream = (idx == 1) || (idx == 3);
       int slots;
       int s;
@@ -333,7 +345,7 @@ module bnq_adapt_tb;
       epoch ^= 1;
       while (outstanding[epoch] != 0) idle(1);
       rate = (idx == 0) ? 0 : $urandom_range(2, 0);
-      fmt = (idx == 4) ? 1 : 0;
+      fmt = (idx == 4 || idx == 5) ? 1 : 0;
       s = 4 >> rate;
       cur_epoch_idx = idx;
       cfg = epoch_cfg(idx, rate, fmt, restart);
@@ -443,6 +455,13 @@ module bnq_adapt_tb;
         if (!(late < 0.5 * early))
           fail($sformatf("epoch %0d: CMA did not reduce the modulus error", idx));
       end
+    end
+    for (int idx = 0; idx < Epochs; idx++) begin
+      automatic bit qam = (idx == 4 || idx == 5);
+      $display("epoch %0d: %0d of %0d slots with RDE", idx, rde_slots[idx], epoch_len[idx]);
+      if (qam && !(rde_slots[idx] > 0 && rde_slots[idx] < epoch_len[idx]))
+        fail($sformatf("epoch %0d: no switch from CMA to RDE inside the epoch", idx));
+      if (!qam && rde_slots[idx] != 0) fail($sformatf("epoch %0d: RDE in a QPSK epoch", idx));
     end
     $display("slots %0d, symbols %0d, clipped MIMO %0d, ERR %0d, LOOP %0d", slots_out,
              symbols_checked, sat_mimo_want, sat_err_want, sat_loop_want);

@@ -30,6 +30,7 @@ void bnq_float_cfg_regs(bnq_float_cfg *cfg, const uint32_t regs[11]) {
   cfg->ntaps = field(regs[3], 0, 4);
   cfg->adapt_en = field(regs[3], 4, 1);
   cfg->adapt_blk = field(regs[3], 8, 3);
+  cfg->cma_blocks = field(regs[3], 12, 4);
   cfg->mu_cma = field(regs[3], 16, 5);
   cfg->mu_dd = field(regs[3], 24, 5);
   cfg->cma_r = field(regs[4], 0, 24);
@@ -129,7 +130,7 @@ int bnq_float_run(const bnq_float_cfg *cfg, const int8_t *samples, long nsym, do
   long tap_apply = -1, freq_apply = -1;
   double theta = 0.0, freq = cfg->nco_f0, freq_acc = cfg->nco_f0, freq_next = 0.0, step_next = 0.0;
   double energy = 0.0, dd_sum = 0.0, prev_angle[2] = {0.0, 0.0};
-  int dd = 0, dd_count = 0;
+  int dd = 0, dd_count = 0, blocks = 0;
   double phi_prev[2] = {0.0, 0.0}, unwrapped[2] = {0.0, 0.0};
   if (info) info->dd_slot = -1;
 
@@ -214,13 +215,14 @@ int bnq_float_run(const bnq_float_cfg *cfg, const int8_t *samples, long nsym, do
     /* tap adaptation from lane 0 */
     long m0 = jj * sps;
     if (cfg->adapt_en) {
+      int rde = levels != 2 && !cfg->force_cma && blocks >= 16 * cfg->cma_blocks;
       for (int q = 0; q < 2; q++) {
         double complex e;
         double r = creal(y[q][m0] * conj(y[q][m0]));
         if (dd) {
           e = dq[q] - y[q][m0];
         } else {
-          double radius = (levels == 2 || cfg->force_cma) ? cfg->cma_r : rde_radius(r, unit, levels);
+          double radius = rde ? rde_radius(r, unit, levels) : cfg->cma_r;
           e = ldexp(1.0, -(2 * cfg->dec_shift - 2)) * y[q][m0] * (radius - r);
         }
         for (int p = 0; p < 2; p++)
@@ -234,6 +236,7 @@ int bnq_float_run(const bnq_float_cfg *cfg, const int8_t *samples, long nsym, do
     if ((jj + 1) % adapt_block == 0) {
       if (cfg->adapt_en) {
         int mu = dd ? cfg->mu_dd : cfg->mu_cma;
+        blocks++;
         for (int f = 0; f < 4; f++)
           for (int k = CENTER - half; k <= CENTER + half; k++) {
             double re = clampd(creal(acc[f][k]) + ldexp(creal(grad[f][k]), -mu), -134217728.0, 134217727.0);

@@ -21,13 +21,14 @@ typedef struct {
   int ntaps;
   int adapt_en;
   int adapt_blk;
+  int cma_blocks;           /* QAM switches to RDE after 16 x cma_blocks blocks */
   int mu_cma;
   int mu_dd;
   int dd_en;
   int dd_hold;
   double dd_thr;
   double cma_r;
-  int force_cma;            /* CMA with CMA_R for QAM in place of RDE */
+  int force_cma;            /* QAM stays on CMA with CMA_R, never RDE */
   int bps_p;
   int bps_n;
   int dec_shift;

@@ -24,7 +24,7 @@ enum { ERR_OVERRUN, ERR_LATE, ERR_CMT_RANGE, ERR_CMT_BUDGET, ERR_CMT_BUSY, ERR_S
 
 enum { SH_MODE, SH_AGC, SH_AGC_TARGET, SH_EQ, SH_CMA_R, SH_DD, SH_SING, SH_CPR, SH_SLIP, SH_NCO_F0, SH_OUTP, SH_N };
 
-static const uint32_t shadow_mask[SH_N] = {0x33,       0xFFFF00F1, 0xFFFF, 0x1F1F071F, 0xFFFFFF, 0xFFFF00F1,
+static const uint32_t shadow_mask[SH_N] = {0x33,       0xFFFF00F1, 0xFFFF, 0x1F1FF71F, 0xFFFFFF, 0xFFFF00F1,
                                            0xF1,       0x3FF71F33, 0xFFFF, 0xFFFFFF,   0x303};
 static const uint32_t shadow_reset[SH_N] = {0x0,        0x01000081, 0x8000, 0x1414000F, 0x8000, 0x0,
                                             0xE0,       0x3F000721, 0x1C00, 0x0,        0x2};
@@ -120,6 +120,7 @@ static void cfg_from_regs(model_t *m, bnq_cfg *c, int restart) {
   c->ntaps = (int)(r[SH_EQ] & 0xF);
   c->adapt_en = (int)((r[SH_EQ] >> 4) & 1);
   c->adapt_blk = (int)((r[SH_EQ] >> 8) & 7);
+  c->cma_blocks = (int)((r[SH_EQ] >> 12) & 0xF);
   c->mu_cma = (int)((r[SH_EQ] >> 16) & 0x1F);
   c->mu_dd = (int)((r[SH_EQ] >> 24) & 0x1F);
   c->cma_r = (int)(r[SH_CMA_R] & 0xFFFFFF);

@@ -130,6 +130,7 @@ void bnq_cfg_from_bits(bnq_cfg *c, const uint32_t *w) {
   c->mlp_en = (int)field(w, 173, 1);
   c->mlp_bank = (int)field(w, 174, 1);
   c->restart = (int)field(w, 175, 1);
+  c->cma_blocks = (int)field(w, 176, 4);
 }
 
 /* MLP SHAPE */

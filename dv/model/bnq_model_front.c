@@ -30,6 +30,7 @@ void bnq_eng_reset(bnq_eng *e) {
   e->p_mimo = e->p_cpr1 = e->p_cpr2 = e->p_mlp = next;
   e->tap_qn = e->nco_qn = 0;
   e->dd_mode = e->dd_run = 0;
+  e->blocks = 0;
   e->mlp_loaded = 0;
   e->kwin = 0;
   e->taps_valid = 0;
@@ -236,6 +237,8 @@ int bnq_mimo_step(bnq_eng *e) {
 }
 
 /* ADAPTATION */
+#define BLOCKS_MAX 255 /* beyond 16 x 15, the largest CMA_BLOCKS */
+
 static int64_t ring_radius(int64_t r, const bnq_cfg *c) {
   static const int rings16[] = {2, 10, 18};
   static const int rings64[] = {2, 10, 18, 26, 34, 50, 58, 74, 98};
@@ -292,12 +295,13 @@ void bnq_adapt_slot(bnq_eng *e, bnq_slot *s) {
   if (s->estart) {
     memset(e->grad, 0, sizeof(e->grad));
     e->dd_sum = 0;
-    if (s->restart || s->rstart) e->dd_mode = e->dd_run = 0;
+    if (s->restart || s->rstart) e->dd_mode = e->dd_run = e->blocks = 0;
     for (int i = 0; i < 8; i++)
       if (e->lsnap[i].lstart == s->lstart) memcpy(e->acc_cur, e->lsnap[i].acc, sizeof(e->acc_cur));
   }
 
-  /* lane-0 error */
+  /* lane-0 error, QAM acquires with CMA before RDE */
+  int rde = c->fmt != 0 && e->blocks >= 16 * c->cma_blocks;
   int err[2][2];
   for (int q = 0; q < 2; q++) {
     int64_t yr = s->y[0][q][0], yi = s->y[0][q][1];
@@ -308,7 +312,7 @@ void bnq_adapt_slot(bnq_eng *e, bnq_slot *s) {
       err[q][1] = (int)bnq_sat(di, 16, &err_sat);
     } else {
       int64_t r = yr * yr + yi * yi;
-      int64_t radius = c->fmt == 0 ? c->cma_r : ring_radius(r, c);
+      int64_t radius = rde ? ring_radius(r, c) : c->cma_r;
       int sh = 2 * c->dec_shift - 2;
       err[q][0] = (int)bnq_sat(bnq_rnd(yr * (radius - r), sh), 16, &err_sat);
       err[q][1] = (int)bnq_sat(bnq_rnd(yi * (radius - r), sh), 16, &err_sat);
@@ -331,6 +335,7 @@ void bnq_adapt_slot(bnq_eng *e, bnq_slot *s) {
   long blk = 1L << (c->adapt_blk + 5);
   if ((g - s->lstart + 1) % blk == 0) {
     if (c->adapt_en) {
+      if (e->blocks < BLOCKS_MAX) e->blocks++;
       int mu = e->dd_mode ? c->mu_dd : c->mu_cma;
       for (int f = 0; f < 4; f++)
         for (int k = 0; k < 15; k++) {

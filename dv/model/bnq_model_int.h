@@ -16,7 +16,7 @@ enum { SP_AGC, SP_MIMO, SP_NCO, SP_CPR, SP_ERR, SP_LOOP, SP_MLP_IN, SP_MLP_HID, 
 typedef struct bnq_cfg {
   int rate, fmt, S;
   int agc_en, agc_shift, agc_init, agc_target;
-  int ntaps, adapt_en, adapt_blk, mu_cma, mu_dd;
+  int ntaps, adapt_en, adapt_blk, cma_blocks, mu_cma, mu_dd;
   int dd_en, dd_hold, dd_thr;
   int cma_r;
   int sing_en, sing_thr;
@@ -129,6 +129,7 @@ typedef struct bnq_eng {
   int64_t grad[4][15][2];
   int64_t dd_sum;
   int dd_run, dd_mode;
+  int blocks; /* gradient blocks ended since the adaptation started */
 
   /* NCO AND FREQUENCY LOOP */
   uint32_t theta_next;

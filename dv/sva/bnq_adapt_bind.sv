@@ -18,5 +18,7 @@ bind bnq_adapt bnq_adapt_chk u_chk (
     .adapt_wr_ptr_q   (adapt_wr_ptr_q),
     .adapt_rd_ptr_q   (adapt_rd_ptr_q),
     .adapt_flush_q    (adapt_flush_q),
-    .adapt_loop_debt_q(adapt_loop_debt_q)
+    .adapt_loop_debt_q(adapt_loop_debt_q),
+    .adapt_out_data   (adapt_out_data),
+    .adapt_blocks_q   (adapt_blocks_q)
 );

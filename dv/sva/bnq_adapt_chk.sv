@@ -1,8 +1,8 @@
 module bnq_adapt_chk (
     input logic          clk,
     input logic          rst_n,
-    input logic [ 175:0] csr_cfg0,
-    input logic [ 175:0] csr_cfg1,
+    input logic [ 179:0] csr_cfg0,
+    input logic [ 179:0] csr_cfg1,
     input logic          mimo_take,
     input logic [   7:0] mimo_take_tag,
     input logic [1439:0] adapt_taps,
@@ -18,7 +18,9 @@ module bnq_adapt_chk (
     input logic [   6:0] adapt_wr_ptr_q,
     input logic [   6:0] adapt_rd_ptr_q,
     input logic [   1:0] adapt_flush_q,
-    input logic [   7:0] adapt_loop_debt_q
+    input logic [   7:0] adapt_loop_debt_q,
+    input logic          adapt_out_data,
+    input logic [   7:0] adapt_blocks_q
 );
 
   localparam int TagEpoch = 1;
@@ -95,6 +97,19 @@ module bnq_adapt_chk (
   a_err_count :
   assert property (@(posedge clk) disable iff (!rst_n) adapt_sat_err <= 6'd4)
   else $error("bnq_adapt: %0d clipped error values in one cycle", adapt_sat_err);
+
+  // CMA TO RDE SWITCH
+  // The block count moves only on a data slot, by one at a block end or back to zero at a restart.
+  a_blocks_step :
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+      adapt_blocks_q
+  ) |-> $past(
+      adapt_out_data
+  ) && (adapt_blocks_q == 8'($past(
+      adapt_blocks_q
+  ) + 1) || adapt_blocks_q == 8'd0))
+  else
+    $error("bnq_adapt: block count moved from %0d to %0d", $past(adapt_blocks_q), adapt_blocks_q);
 
   a_not_built :
   assert property (@(posedge clk) disable iff (!rst_n) !adapt_dd && !adapt_sing)
