@@ -23,7 +23,6 @@ module bnq_csr (
     output wire          csr_epoch,
     output wire          csr_land_ok,
     output wire          csr_cnt_clear,
-    output wire          csr_snap,
     // WEIGHT BANKS
     output wire          csr_wm_req,
     output wire          csr_wm_write,
@@ -664,7 +663,6 @@ module bnq_csr (
   assign csr_epoch = csr_epoch_q;
   assign csr_land_ok = csr_pending_q && !csr_flight_q;
   assign csr_cnt_clear = csr_cnt_clear_q;
-  assign csr_snap = csr_ctrl_snap_q;
 
   assign csr_wm_req = csr_wm_req_q;
   assign csr_wm_write = csr_wm_write_q;

@@ -41,7 +41,6 @@ module bnq_top (
   wire csr_epoch;
   wire csr_land_ok;
   wire csr_cnt_clear;
-  wire csr_snap;
 
   // REGISTER SIDE PORTS
   wire csr_wm_req;
@@ -153,7 +152,6 @@ module bnq_top (
       .csr_epoch     (csr_epoch),
       .csr_land_ok   (csr_land_ok),
       .csr_cnt_clear (csr_cnt_clear),
-      .csr_snap      (csr_snap),
       .csr_wm_req    (csr_wm_req),
       .csr_wm_write  (csr_wm_write),
       .csr_wm_addr   (csr_wm_addr),

@@ -46,7 +46,6 @@ module bnq_csr_tb;
   logic csr_epoch;
   logic csr_land_ok;
   logic csr_cnt_clear;
-  logic csr_snap;
 
   // NEIGHBOURS
   logic csr_wm_req;
@@ -113,7 +112,6 @@ module bnq_csr_tb;
       .csr_epoch     (csr_epoch),
       .csr_land_ok   (csr_land_ok),
       .csr_cnt_clear (csr_cnt_clear),
-      .csr_snap      (csr_snap),
       .csr_wm_req    (csr_wm_req),
       .csr_wm_write  (csr_wm_write),
       .csr_wm_addr   (csr_wm_addr),
@@ -336,10 +334,10 @@ module bnq_csr_tb;
     // CTRL fields
     wr(16'h004, 32'h0000_0009);
     rd_check(16'h004, 32'h0000_0009, "CTRL ENABLE and SNAP");
-    check(csr_enable === 1'b1 && csr_snap === 1'b1, "CTRL outputs follow the register");
+    check(csr_enable === 1'b1, "CTRL output follows the register");
     wr(16'h004, 32'h0000_0004);
     rd_check(16'h004, 32'h0, "CTRL CNT_CLEAR reads 0");
-    check(csr_enable === 1'b0 && csr_snap === 1'b0, "CTRL outputs cleared");
+    check(csr_enable === 1'b0, "CTRL output cleared");
     rd_check(16'h010, 32'h0, "no error after legal accesses");
   endtask
 

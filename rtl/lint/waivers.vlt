@@ -59,3 +59,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/bnq_cpr_metric.v" -match "*'rot_im'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bnq_cpr_fd.v" -match "*'upd1_prop'*"
 // The fourth-power detector has no decision input.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bnq_cpr_fd.v" -match "*'src_ref'*"
+
+// RESETS
+// The weight store samples the datapath reset as data to abandon a reload, and the units also use it as their reset.
+lint_off -rule SYNCASYNCNET -match "*csr_dp_rst_n_q*"
+// The synchronized reset also holds PREADY and TREADY low as data while it is active.
+lint_off -rule SYNCASYNCNET -match "*sync_stage_q*"
