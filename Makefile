@@ -1,6 +1,8 @@
 SHELL := /bin/bash
 BUILD := build
 NPROC := $(shell nproc)
+# A top-level simulation takes about 2.5 GB, so at most six run at once.
+TEST_JOBS := $(shell n=$$(nproc); echo $$(( n < 6 ? n : 6 )))
 TOP ?= bnq_top
 STREAM_F ?= rtl/bnq_stream.f
 MACROS_F := rtl/bnq_macros.f
@@ -57,7 +59,7 @@ endef
 test:
 	@test -n "$(strip $(ALL_TESTS))" || { echo "no tests listed"; exit 1; }
 	@rm -rf $(TEST_DIR)/status
-	-@$(MAKE) --no-print-directory -k -j$(NPROC) $(ALL_TESTS)
+	-@$(MAKE) --no-print-directory -k -j$(TEST_JOBS) $(ALL_TESTS)
 	@passed=0; failed=0; known=0; \
 	for name in $(ALL_TESTS); do \
 		if [ "$$(cat $(TEST_DIR)/status/$$name 2>/dev/null)" = pass ]; then \

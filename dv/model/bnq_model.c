@@ -72,6 +72,8 @@ typedef struct {
 
   /* counters, as a running total less the value at the last clear */
   uint64_t cnt_overrun, cnt_late, cnt_short, cnt_in, cnt_out;
+  long long *rel;  /* release cycles of output beats not yet released */
+  long rel_head, rel_count, rel_cap;
   uint64_t base_sat[SP_N], base_slip[2], base_sing;
 
   /* settings sets and epoch changes */
@@ -228,7 +230,15 @@ static void emit_beat(model_t *m, beat_t *b) {
   o.release = b->arrival + LATENCY;
   if (!b->lost) {
     out_push(m, &o);
-    m->cnt_out++;
+    if (m->rel_head + m->rel_count == m->rel_cap) {
+      memmove(m->rel, m->rel + m->rel_head, sizeof(long long) * (size_t)m->rel_count);
+      m->rel_head = 0;
+      if (m->rel_count == m->rel_cap) {
+        m->rel_cap = m->rel_cap ? 2 * m->rel_cap : 256;
+        m->rel = realloc(m->rel, sizeof(long long) * (size_t)m->rel_cap);
+      }
+    }
+    m->rel[m->rel_head + m->rel_count++] = o.release;
   }
 }
 
@@ -321,6 +331,13 @@ static void set_time(model_t *m, long long cycle) {
     beat_enter(m, &m->wait, entry);
   }
   if (m->inflight && m->busy_end >= 0 && m->now >= m->busy_end) m->inflight = 0;
+
+  /* CNT_BEATS_OUT counts a beat in the cycle it leaves */
+  while (m->rel_count > 0 && m->rel[m->rel_head] <= m->now) {
+    m->rel_head++;
+    m->rel_count--;
+    m->cnt_out++;
+  }
 }
 
 /* Stream, segment and landing decisions are made when a beat arrives. */
@@ -362,6 +379,7 @@ static void model_reset(model_t *m) {
   m->cur = cfg_new(m);
   cfg_from_regs(m, m->cur, 0);
   m->pending = 0;
+  m->rel_head = m->rel_count = 0;
   m->epoch = 0;
   m->inflight = 0;
   m->dp_change = 0;
@@ -397,6 +415,7 @@ void bnq_model_free(void *h) {
   bnq_eng_free(&m->eng);
   free(m->beats);
   free(m->outs);
+  free(m->rel);
   free(m);
 }
 
@@ -414,14 +433,12 @@ static void dp_reset_begin(model_t *m, long long cycle) {
     if (m->beats[i].arrival + LATENCY >= cycle + 1) m->beats[i].lost = 1;
 
   /* outputs already queued but due after the write never leave */
-  while (m->out_count > 0 && m->outs[m->out_head + m->out_count - 1].release >= cycle + 1) {
-    m->out_count--;
-    m->cnt_out--;
-  }
+  while (m->out_count > 0 && m->outs[m->out_head + m->out_count - 1].release >= cycle + 1) m->out_count--;
   if (m->inflight && m->busy_end > cycle + 1) m->busy_end = -1;
 
   bnq_eng_close_seg(e);
   advance(m);
+  while (m->rel_count > 0 && m->rel[m->rel_head + m->rel_count - 1] >= cycle + 1) m->rel_count--;
   m->beat_head = m->beat_count = 0;
   bnq_eng_reset(e);
   m->has_cut = 0;

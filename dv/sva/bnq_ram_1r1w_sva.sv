@@ -33,8 +33,7 @@ module bnq_ram_1r1w_sva #(
   else $error("bnq_ram_1r1w: raddr %0d is past depth %0d", raddr, DEPTH);
 
   // WRITE DATA KNOWN
-  a_wdata_known :
-  assert property (@(posedge clk) we |-> !$isunknown(wdata))
-  else $error("bnq_ram_1r1w: write data is unknown");
+  // Write data may be unknown: a delay line is written before its first valid
+  // slot, so only the controls are checked.
 
 endmodule

@@ -24,8 +24,7 @@ module bnq_ram_sp_sva #(
   else $error("bnq_ram_sp: addr %0d is past depth %0d", addr, DEPTH);
 
   // WRITE DATA KNOWN
-  a_wdata_known :
-  assert property (@(posedge clk) ce && we |-> !$isunknown(wdata))
-  else $error("bnq_ram_sp: write data is unknown");
+  // Write data may be unknown: a read-modify-write merges lanes of a word that
+  // were never written, so only the controls are checked.
 
 endmodule

@@ -152,6 +152,7 @@ static void run_mode(int rate, int beats) {
   check(name, best, 0);
   check("busy falls after the K window", busy_fall, kwin_release + 1);
   check("beats in", reg_read(m, cycle++, 0x118), beats);
+  cycle += 200; /* every beat has left */
   check("beats out", reg_read(m, cycle++, 0x11C), beats);
   check("overruns", reg_read(m, cycle++, 0x100), 0);
   check("status loaded", reg_read(m, cycle++, 0x00C) & 0x1F, 0x0C);
