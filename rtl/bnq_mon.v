@@ -137,7 +137,11 @@ module bnq_mon (
   assign mon_slip_evt = mon_slip_evt_q;
 
   // READ MUX
-  // Quality estimates are not computed yet, so their words read 0.
-  assign mon_rdata = (csr_mon_addr < COUNTER_N) ? mon_count[csr_mon_addr*CNT_W+:CNT_W] : 32'd0;
+  // The table is padded to 32 words so that no index passes its end.
+  localparam READ_N = 32;
+  wire [READ_N*CNT_W-1:0] mon_read_table = {{((READ_N - COUNTER_N) * CNT_W) {1'b0}}, mon_count};
+  wire mon_read_hit = csr_mon_addr < READ_N;
+
+  assign mon_rdata = mon_read_hit ? mon_read_table[csr_mon_addr[4:0]*CNT_W+:CNT_W] : 32'd0;
 
 endmodule

@@ -17,6 +17,7 @@ rtl/bnq_cpr_metric.v
 rtl/bnq_cpr_bps.v
 rtl/bnq_cpr_out.v
 rtl/bnq_cpr.v
+rtl/bnq_mlp_count.v
 rtl/bnq_mlp_tile.v
 rtl/bnq_mlp_post.v
 rtl/bnq_mlp_array.v

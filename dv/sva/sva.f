@@ -16,3 +16,7 @@ dv/sva/bnq_csr_chk.sv
 dv/sva/bnq_mon_chk.sv
 dv/sva/bnq_csr_bind.sv
 dv/sva/bnq_mon_bind.sv
+dv/sva/bnq_mlp_chk.sv
+dv/sva/bnq_wmem_chk.sv
+dv/sva/bnq_mlp_bind.sv
+dv/sva/bnq_wmem_bind.sv

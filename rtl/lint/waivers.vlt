@@ -62,6 +62,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/bnq_cpr_fd.v" -match "*'src_ref'*"
 
 // RESETS
 // The weight store samples the datapath reset as data to abandon a reload, and the units also use it as their reset.
-lint_off -rule SYNCASYNCNET -match "*csr_dp_rst_n_q*"
+lint_off -rule SYNCASYNCNET -file "*" -match "*csr_dp_rst_n_q*"
 // The synchronized reset also holds PREADY and TREADY low as data while it is active.
-lint_off -rule SYNCASYNCNET -match "*sync_stage_q*"
+lint_off -rule SYNCASYNCNET -file "*" -match "*sync_stage_q*"

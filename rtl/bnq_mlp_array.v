@@ -1,0 +1,466 @@
+// Network array of 96 tiles cut into one copy per symbol lane, with its buses, gathers and load mapping.
+module bnq_mlp_array (
+    input  wire          clk,
+    input  wire          rst_n,
+    input  wire [   1:0] mlp_rate,
+    input  wire [  46:0] mlp_shape,
+    input  wire [1151:0] mlp_window,
+    input  wire          mlp_load_clear,
+    input  wire          mlp_load_valid,
+    input  wire [   5:0] mlp_load_addr,
+    input  wire [ 255:0] mlp_load_data,
+    input  wire [   3:0] mlp_count_en,
+    output wire [ 191:0] mlp_result,
+    output wire [   8:0] mlp_clip_hid,
+    output wire [   7:0] mlp_clip_out
+);
+
+  `include "bnq_defs.vh"
+  `include "bnq_mlp_map.vh"
+
+  localparam SUM_W = 21;
+  localparam LINK_W = BNQ_TILE_OUT * SUM_W;  // partial sums of one tile
+  localparam CHUNK_W = BNQ_TILE_IN * BNQ_INT8_W;
+  localparam COPIES = 4;
+  localparam POSITIONS = 4;
+  localparam CHUNKS = 9;
+  localparam GROUPS = 8;
+  localparam BUS_W = COPIES * POSITIONS * CHUNKS * CHUNK_W;
+  localparam RESULT_W = BNQ_TILE_OUT * BNQ_CORR_W;
+  localparam BIAS_SLOTS = 4;
+  localparam BIAS_PER_SLOT = 32;
+  localparam TILE_WORDS = BNQ_BIAS_BASE;
+
+  function source_used;
+    input integer want_copy;
+    input integer want_position;
+    input integer want_chunk;
+    integer scan;
+    begin
+      source_used = 1'b0;
+      for (scan = 0; scan < BNQ_TILES; scan = scan + 1) begin
+        if (BNQ_MLP_SOURCE_OK[((scan*COPIES+want_copy)*POSITIONS+want_position)*CHUNKS+want_chunk]) begin
+          source_used = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  function group_used;
+    input integer want_copy;
+    input integer want_position;
+    input integer want_group;
+    integer scan;
+    begin
+      group_used = 1'b0;
+      for (scan = 0; scan < BNQ_TILES; scan = scan + 1) begin
+        if (BNQ_MLP_END_OK[((want_copy*POSITIONS+want_position)*GROUPS+want_group)*BNQ_TILES+scan]) begin
+          group_used = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  // SHAPE FIELDS
+  wire [3:0] mlp_win = mlp_shape[BNQ_SHP_WIN+:4];
+  wire [1:0] mlp_layers = mlp_shape[BNQ_SHP_NL+:2];
+  wire [5:0] mlp_width[0:2];
+  wire [4:0] mlp_hid_shift[0:2];
+  wire [4:0] mlp_out_shift = mlp_shape[BNQ_SHP_SHO+:5];
+  wire [2:0] mlp_htanh = mlp_shape[BNQ_SHP_ACT+:3];
+
+  assign mlp_width[0] = mlp_shape[BNQ_SHP_H1+:6];
+  assign mlp_width[1] = mlp_shape[BNQ_SHP_H2+:6];
+  assign mlp_width[2] = mlp_shape[BNQ_SHP_H3+:6];
+  assign mlp_hid_shift[0] = mlp_shape[BNQ_SHP_SH1+:5];
+  assign mlp_hid_shift[1] = mlp_shape[BNQ_SHP_SH2+:5];
+  assign mlp_hid_shift[2] = mlp_shape[BNQ_SHP_SH3+:5];
+
+  // run length and group count per position
+  wire [4*POSITIONS-1:0] mlp_runs;
+  wire [4*POSITIONS-1:0] mlp_groups;
+
+  assign mlp_runs[3:0] = mlp_win;
+
+  genvar layer;
+  generate
+    for (layer = 1; layer < POSITIONS; layer = layer + 1) begin : g_runs
+      assign mlp_runs[4*layer+:4] = mlp_width[layer-1][5:2] + {3'd0, |mlp_width[layer-1][1:0]};
+    end
+    for (layer = 0; layer < POSITIONS; layer = layer + 1) begin : g_groups
+      if (layer < POSITIONS - 1) begin : g_hidden
+        assign mlp_groups[4*layer+:4] = (layer < mlp_layers) ? mlp_runs[4*(layer+1)+:4] : 4'd1;
+      end else begin : g_last
+        assign mlp_groups[4*layer+:4] = 4'd1;
+      end
+    end
+  endgenerate
+
+  // LOAD WALKER
+  // Bank tiles come in array order, two a word, so the walker steps twice per weight word.
+  reg [2:0] mlp_walk_position_q;
+  reg [2:0] mlp_walk_group_q;
+  reg [3:0] mlp_walk_chunk_q;
+
+  reg [2:0] mlp_step_position[0:2];
+  reg [2:0] mlp_step_group[0:2];
+  reg [3:0] mlp_step_chunk[0:2];
+  reg [1:0] mlp_step_used;
+  reg [1:0] mlp_step_end;
+  integer step;
+
+  always @(*) begin
+    mlp_step_position[0] = mlp_walk_position_q;
+    mlp_step_group[0] = mlp_walk_group_q;
+    mlp_step_chunk[0] = mlp_walk_chunk_q;
+    for (step = 0; step < 2; step = step + 1) begin
+      mlp_step_used[step] = mlp_step_position[step] <= {1'b0, mlp_layers};
+      mlp_step_end[step] = mlp_step_chunk[step] + 4'd1 == mlp_runs[4*mlp_step_position[step][1:0]+:4];
+      mlp_step_position[step+1] = mlp_step_position[step];
+      mlp_step_group[step+1] = mlp_step_group[step];
+      mlp_step_chunk[step+1] = mlp_step_chunk[step] + 4'd1;
+      if (!mlp_step_used[step]) begin
+        mlp_step_chunk[step+1] = mlp_step_chunk[step];
+      end else if (mlp_step_end[step]) begin
+        mlp_step_chunk[step+1] = 4'd0;
+        mlp_step_group[step+1] = mlp_step_group[step] + 3'd1;
+        if ({1'b0, mlp_step_group[step]} + 4'd1 == mlp_groups[4*mlp_step_position[step][1:0]+:4]) begin
+          mlp_step_group[step+1] = 3'd0;
+          mlp_step_position[step+1] = mlp_step_position[step] + 3'd1;
+        end
+      end
+    end
+  end
+
+  wire mlp_tile_word = mlp_load_valid && (mlp_load_addr < TILE_WORDS);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mlp_walk_position_q <= 3'd0;
+      mlp_walk_group_q <= 3'd0;
+      mlp_walk_chunk_q <= 4'd0;
+    end else if (mlp_load_clear) begin
+      mlp_walk_position_q <= 3'd0;
+      mlp_walk_group_q <= 3'd0;
+      mlp_walk_chunk_q <= 4'd0;
+    end else if (mlp_tile_word) begin
+      mlp_walk_position_q <= mlp_step_position[2];
+      mlp_walk_group_q <= mlp_step_group[2];
+      mlp_walk_chunk_q <= mlp_step_chunk[2];
+    end
+  end
+
+  // BIASES
+  // bias words 48 to 63 as loaded
+  reg [BNQ_BANK_WORD_W-1:0] mlp_bias_q[0:BIAS_SLOTS*BIAS_PER_SLOT/8-1];
+  wire mlp_bias_word = mlp_load_valid && (mlp_load_addr >= TILE_WORDS);
+
+  always @(posedge clk) begin
+    if (mlp_bias_word) begin
+      mlp_bias_q[mlp_load_addr[3:0]] <= mlp_load_data;
+    end
+  end
+
+  // TILES AND PARTIAL-SUM LINKS
+  wire [               BUS_W-1:0] mlp_bus;
+  wire [LINK_W*(BNQ_TILES+1)-1:0] mlp_link;  // entry t feeds tile t, entry t + 1 is its output
+  wire [    COPIES*BNQ_TILES-1:0] mlp_tile_end;
+
+  assign mlp_link[0+:LINK_W] = {LINK_W{1'b0}};
+
+  genvar tile;
+  generate
+    for (tile = 0; tile < BNQ_TILES; tile = tile + 1) begin : g_tile
+      localparam integer LOCAL_RATE4 = tile % 24;
+      localparam integer LOCAL_RATE2 = tile % 48;
+      localparam integer COPY_RATE4 = tile / 24;
+      localparam integer COPY_RATE2 = tile / 48;
+      localparam integer LOCAL_RATE1 = tile;
+
+      reg [6:0] mlp_local;
+      reg [1:0] mlp_copy;
+
+      always @(*) begin
+        case (mlp_rate)
+          BNQ_RATE_4: begin
+            mlp_local = LOCAL_RATE4[6:0];
+            mlp_copy  = COPY_RATE4[1:0];
+          end
+          BNQ_RATE_2: begin
+            mlp_local = LOCAL_RATE2[6:0];
+            mlp_copy  = COPY_RATE2[1:0];
+          end
+          default: begin
+            mlp_local = LOCAL_RATE1[6:0];
+            mlp_copy  = 2'd0;
+          end
+        endcase
+      end
+
+      wire mlp_hit = mlp_tile_word && (mlp_local[6:1] == mlp_load_addr);
+      wire mlp_slot = mlp_local[0];
+      wire [1:0] mlp_position = mlp_slot ? mlp_step_position[1][1:0] : mlp_step_position[0][1:0];
+      wire [3:0] mlp_chunk = mlp_slot ? mlp_step_chunk[1] : mlp_step_chunk[0];
+
+      bnq_mlp_tile #(
+          .TILE(tile)
+      ) u_tile (
+          .clk              (clk),
+          .rst_n            (rst_n),
+          .mlp_copy         (mlp_copy),
+          .mlp_bus          (mlp_bus),
+          .mlp_chain_in     (mlp_link[tile*LINK_W+:LINK_W]),
+          .mlp_chain_out    (mlp_link[(tile+1)*LINK_W+:LINK_W]),
+          .mlp_load_we      (mlp_hit),
+          .mlp_load_weights (mlp_load_data[128*mlp_slot+:128]),
+          .mlp_load_position(mlp_position),
+          .mlp_load_chunk   (mlp_chunk),
+          .mlp_load_start   (mlp_chunk == 4'd0)
+      );
+
+      // run end marks per copy
+      genvar mark;
+      for (mark = 0; mark < COPIES; mark = mark + 1) begin : g_mark
+        assign mlp_tile_end[mark*BNQ_TILES+tile] = mlp_hit && (mlp_copy == mark) &&
+            mlp_step_used[mlp_slot] && mlp_step_end[mlp_slot];
+      end
+    end
+  endgenerate
+
+  // LAYER SETTINGS
+  // Registered from the loaded shape, which settles long before the first slot with a correction.
+  reg [POSITIONS-1:0] mlp_pos_output_q;
+  reg [5*POSITIONS-1:0] mlp_pos_shift_q;
+  reg [32*POSITIONS-1:0] mlp_pos_round_q;
+  reg [POSITIONS-1:0] mlp_pos_tanh_q;
+  reg [6*POSITIONS-1:0] mlp_pos_real_q;  // neurons of the layer that are not padding
+
+  genvar setting;
+  generate
+    for (setting = 0; setting < POSITIONS; setting = setting + 1) begin : g_setting
+      localparam [1:0] INDEX = setting;
+      localparam HIDDEN = (setting < POSITIONS - 1) ? setting : 0;
+      wire mlp_output = mlp_layers == INDEX;
+      wire mlp_hidden = (setting < POSITIONS - 1) && (INDEX < mlp_layers);
+      wire [4:0] mlp_shift = mlp_output ? mlp_out_shift : mlp_hidden ? mlp_hid_shift[HIDDEN] : 5'd0;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          mlp_pos_output_q[setting] <= 1'b0;
+          mlp_pos_shift_q[5*setting+:5] <= 5'd0;
+          mlp_pos_round_q[32*setting+:32] <= 32'd0;
+          mlp_pos_tanh_q[setting] <= 1'b0;
+          mlp_pos_real_q[6*setting+:6] <= 6'd0;
+        end else begin
+          mlp_pos_output_q[setting] <= mlp_output;
+          mlp_pos_shift_q[5*setting+:5] <= mlp_shift;
+          mlp_pos_round_q[32*setting+:32] <= (mlp_shift == 5'd0) ? 32'd0 : (32'd1 << (mlp_shift - 5'd1));
+          mlp_pos_tanh_q[setting] <= mlp_hidden && mlp_htanh[HIDDEN];
+          mlp_pos_real_q[6*setting+:6] <= mlp_output ? 6'd4 : mlp_hidden ? mlp_width[HIDDEN] : 6'd0;
+        end
+      end
+    end
+  endgenerate
+
+  // GATHERS, REQUANTIZATION AND SKEWED LAYER BUSES
+  wire [RESULT_W-1:0] mlp_corr[0:COPIES*POSITIONS-1];
+  wire [COPIES*POSITIONS*GROUPS*BNQ_TILE_OUT-1:0] mlp_clip;
+
+  genvar copy;
+  genvar position;
+  genvar group;
+  genvar chunk;
+  generate
+    for (copy = 0; copy < COPIES; copy = copy + 1) begin : g_copy
+      wire [CHUNK_W-1:0] mlp_layer_out[0:POSITIONS*GROUPS-1];
+
+      for (position = 0; position < POSITIONS; position = position + 1) begin : g_position
+        wire mlp_is_output = mlp_pos_output_q[position];
+        wire [4:0] mlp_shift = mlp_pos_shift_q[5*position+:5];
+        wire [31:0] mlp_round = mlp_pos_round_q[32*position+:32];
+        wire mlp_tanh = mlp_pos_tanh_q[position];
+        wire [5:0] mlp_real = mlp_pos_real_q[6*position+:6];
+
+        for (group = 0; group < GROUPS; group = group + 1) begin : g_group
+          localparam [5:0] FIRST = 4 * group;
+          if (group_used(copy, position, group)) begin : g_used
+            // gather select, one flop per possible run end
+            wire [BNQ_TILES-1:0] mlp_select;
+
+            genvar select;
+            for (select = 0; select < BNQ_TILES; select = select + 1) begin : g_select
+              if (BNQ_MLP_END_OK[((copy*POSITIONS+position)*GROUPS+group)*BNQ_TILES+select]) begin : g_flop
+                reg mlp_select_q;
+                always @(posedge clk or negedge rst_n) begin
+                  if (!rst_n) begin
+                    mlp_select_q <= 1'b0;
+                  end else if (mlp_load_clear) begin
+                    mlp_select_q <= 1'b0;
+                  end else if (mlp_tile_end[copy*BNQ_TILES+select] &&
+                               (mlp_step_position[select%2] == position) &&
+                               (mlp_step_group[select%2] == group)) begin
+                    mlp_select_q <= 1'b1;
+                  end
+                end
+                assign mlp_select[select] = mlp_select_q;
+              end else begin : g_none
+                assign mlp_select[select] = 1'b0;
+              end
+            end
+
+            // one OR tree per sum bit
+            reg     [BNQ_TILES*LINK_W-1:0] mlp_column;
+            reg     [          LINK_W-1:0] mlp_gather;
+            integer                        sum_bit;
+            integer                        source;
+
+            always @(*) begin
+              for (sum_bit = 0; sum_bit < LINK_W; sum_bit = sum_bit + 1) begin
+                for (source = 0; source < BNQ_TILES; source = source + 1) begin
+                  mlp_column[sum_bit*BNQ_TILES+source] = mlp_select[source] && mlp_link[(source+1)*LINK_W+sum_bit];
+                end
+                mlp_gather[sum_bit] = |mlp_column[sum_bit*BNQ_TILES+:BNQ_TILES];
+              end
+            end
+
+            localparam HIDDEN_BIAS = BIAS_PER_SLOT * position + 4 * group;
+            localparam OUTPUT_BIAS = BIAS_PER_SLOT * (BIAS_SLOTS - 1) + 4 * group;
+            wire [95:0] mlp_hidden_bias;
+            wire [95:0] mlp_output_bias;
+
+            genvar neuron;
+            for (neuron = 0; neuron < BNQ_TILE_OUT; neuron = neuron + 1) begin : g_bias
+              localparam HIDDEN = HIDDEN_BIAS + neuron;
+              localparam OUTPUT = OUTPUT_BIAS + neuron;
+              assign mlp_hidden_bias[neuron*BNQ_BIAS_W+:BNQ_BIAS_W] = mlp_bias_q[HIDDEN/8][32*(HIDDEN%8)+:BNQ_BIAS_W];
+              assign mlp_output_bias[neuron*BNQ_BIAS_W+:BNQ_BIAS_W] = mlp_bias_q[OUTPUT/8][32*(OUTPUT%8)+:BNQ_BIAS_W];
+            end
+            wire [95:0] mlp_bias = mlp_is_output ? mlp_output_bias : mlp_hidden_bias;
+            wire [3:0] mlp_mask = {
+              mlp_real > FIRST + 6'd3,
+              mlp_real > FIRST + 6'd2,
+              mlp_real > FIRST + 6'd1,
+              mlp_real > FIRST
+            };
+            wire [RESULT_W-1:0] mlp_group_corr;
+
+            bnq_mlp_post u_post (
+                .clk(clk),
+                .mlp_gather(mlp_gather),
+                .mlp_bias(mlp_bias),
+                .mlp_shift(mlp_shift),
+                .mlp_round(mlp_round),
+                .mlp_output(mlp_is_output),
+                .mlp_htanh(mlp_tanh),
+                .mlp_mask(mlp_mask),
+                .mlp_act(mlp_layer_out[position*GROUPS+group]),
+                .mlp_corr(mlp_group_corr),
+                .mlp_clip  (mlp_clip[((copy*POSITIONS+position)*GROUPS+group)*BNQ_TILE_OUT+:BNQ_TILE_OUT])
+            );
+
+            if (group == 0) begin : g_result
+              assign mlp_corr[copy*POSITIONS+position] = mlp_group_corr;
+            end
+          end else begin : g_unused
+            assign mlp_layer_out[position*GROUPS+group] = {CHUNK_W{1'b0}};
+            assign mlp_clip[((copy*POSITIONS+position)*GROUPS+group)*BNQ_TILE_OUT+:BNQ_TILE_OUT] = 4'd0;
+            if (group == 0) begin : g_result
+              assign mlp_corr[copy*POSITIONS+position] = {RESULT_W{1'b0}};
+            end
+          end
+        end
+
+        // chunk r delayed r clocks
+        for (chunk = 0; chunk < CHUNKS; chunk = chunk + 1) begin : g_chunk
+          localparam SOURCE = (copy * POSITIONS + position) * CHUNKS + chunk;
+          if (!source_used(copy, position, chunk)) begin : g_open
+            assign mlp_bus[SOURCE*CHUNK_W+:CHUNK_W] = {CHUNK_W{1'b0}};
+          end else begin : g_wired
+            wire [CHUNK_W-1:0] mlp_fresh;
+            if (position == 0) begin : g_window
+              assign mlp_fresh = mlp_window[(copy*CHUNKS+chunk)*CHUNK_W+:CHUNK_W];
+            end else begin : g_layer
+              assign mlp_fresh = mlp_layer_out[(position-1)*GROUPS+((chunk<GROUPS)?chunk : 0)];
+            end
+
+            if (chunk == 0) begin : g_direct
+              assign mlp_bus[SOURCE*CHUNK_W+:CHUNK_W] = mlp_fresh;
+            end else begin : g_skew
+              reg [CHUNK_W-1:0] mlp_skew_q[0:chunk-1];
+              integer depth;
+              always @(posedge clk) begin
+                mlp_skew_q[0] <= mlp_fresh;
+                for (depth = 1; depth < chunk; depth = depth + 1) begin
+                  mlp_skew_q[depth] <= mlp_skew_q[depth-1];
+                end
+              end
+              assign mlp_bus[SOURCE*CHUNK_W+:CHUNK_W] = mlp_skew_q[chunk-1];
+            end
+          end
+        end
+      end
+
+      // output layer result
+      assign mlp_result[copy*RESULT_W+:RESULT_W] =
+          (mlp_layers == 2'd1) ? mlp_corr[copy*POSITIONS+1] :
+          (mlp_layers == 2'd2) ? mlp_corr[copy*POSITIONS+2] : mlp_corr[copy*POSITIONS+3];
+    end
+  endgenerate
+
+  // SATURATION COUNTS
+  // Each position is counted in its own tree, and the layer sums follow a cycle later.
+  reg  [     COPIES-1:0] mlp_copy_on;
+  wire [POSITIONS*8-1:0] mlp_position_count;
+  reg  [POSITIONS*8-1:0] mlp_position_count_q;
+  reg  [            8:0] mlp_hid_count_q;
+  reg  [            7:0] mlp_out_count_q;
+
+  always @(*) begin
+    case (mlp_rate)
+      BNQ_RATE_4: mlp_copy_on = 4'b1111;
+      BNQ_RATE_2: mlp_copy_on = 4'b0011;
+      default: mlp_copy_on = 4'b0001;
+    endcase
+  end
+
+  genvar counted;
+  generate
+    for (counted = 0; counted < POSITIONS; counted = counted + 1) begin : g_count
+      localparam SPAN = GROUPS * BNQ_TILE_OUT;
+      wire [COPIES*SPAN-1:0] mlp_counted;
+
+      for (copy = 0; copy < COPIES; copy = copy + 1) begin : g_copy_bits
+        assign mlp_counted[copy*SPAN+:SPAN] = {SPAN{mlp_copy_on[copy] && mlp_count_en[counted]}} &
+            mlp_clip[(copy*POSITIONS+counted)*SPAN+:SPAN];
+      end
+
+      bnq_mlp_count #(
+          .LEVELS (7),
+          .COUNT_W(8)
+      ) u_count (
+          .count_bits(mlp_counted),
+          .count_sum (mlp_position_count[counted*8+:8])
+      );
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mlp_position_count_q <= {(POSITIONS * 8) {1'b0}};
+      mlp_hid_count_q <= 9'd0;
+      mlp_out_count_q <= 8'd0;
+    end else begin
+      mlp_position_count_q <= mlp_position_count;
+      mlp_hid_count_q <=
+          ({9{!mlp_pos_output_q[0]}} & {1'b0, mlp_position_count_q[7:0]}) +
+          ({9{!mlp_pos_output_q[1]}} & {1'b0, mlp_position_count_q[15:8]}) +
+          ({9{!mlp_pos_output_q[2]}} & {1'b0, mlp_position_count_q[23:16]});
+      mlp_out_count_q <= mlp_pos_output_q[1] ? mlp_position_count_q[15:8] :
+          mlp_pos_output_q[2] ? mlp_position_count_q[23:16] : mlp_position_count_q[31:24];
+    end
+  end
+
+  assign mlp_clip_hid = mlp_hid_count_q;
+  assign mlp_clip_out = mlp_out_count_q;
+
+endmodule
