@@ -73,3 +73,9 @@ test:
 	if [ $$known -gt 0 ]; then echo "$$known known-fail"; fi; \
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0
+
+# MUTANTS
+# Deliberate test bugs from dv/mutants/mutants.tsv, each run on its own copy of the tree.
+.PHONY: mutants
+mutants:
+	dv/mutants/run.sh

@@ -48,13 +48,9 @@ module bnq_csr_chk (
   else $error("bnq_csr: X on a control output");
 
   // From a random start the flops see a reset that is low from time 0 only at
-  // the first edge, so the check starts one edge later.
-  logic chk_started;
-  initial chk_started = 1'b0;
-  always @(posedge clk) chk_started <= 1'b1;
-
+  // the first edge, so the check needs one earlier edge inside the reset.
   a_ready_low_in_reset :
-  assert property (@(posedge clk) disable iff (!chk_started) !rst_n |-> !pready && !csr_dp_rst_n)
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !pready && !csr_dp_rst_n)
   else $error("bnq_csr: pready or the datapath reset released during reset");
 
   // WEIGHT BANK REQUESTS

@@ -6,16 +6,9 @@ TOP_TESTS += tb_e2e_m4 tb_e2e_m2 tb_e2e_m1 tb_qam16 tb_qam64 tb_sustain tb_commi
 	tb_resets tb_drain tb_late tb_review_shadow tb_review_dp_reset tb_review_replace \
 	tb_review_streams tb_random_start tb_verilator
 
-# Failing on the current design. Every four-state run trips the unknown write
-# data check of the RAM wrappers (the MLP correction RAM from the first clock,
-# and bank writes that merge lanes never written). tb_resets and
-# tb_review_dp_reset also see the reference model count beats lost to the
-# datapath reset in CNT_BEATS_OUT. tb_qam16 and tb_qam64 differ from the first
-# tap update made with DD-LMS. tb_random_start trips the register block's reset
-# check at the first clock edge.
-KNOWN_FAIL += tb_e2e_m4 tb_e2e_m2 tb_e2e_m1 tb_qam16 tb_qam64 tb_sustain tb_commit tb_budget \
-	tb_saturation tb_resets tb_drain tb_late tb_review_shadow tb_review_dp_reset tb_review_replace \
-	tb_review_streams tb_random_start
+# DD-LMS, the switch to DD and the singularity rebuild are not yet in the
+# adaptation RTL, and these two tests enable them.
+KNOWN_FAIL += tb_qam16 tb_qam64
 
 # QPSK END TO END
 tb_e2e_m4:
