@@ -26,14 +26,15 @@ Findings of the first review
      - Look-ahead is sized per mode. A release buffer sends every beat exactly
        L = 128 cycles after its input beat for any source above a stated
        minimum rate, and counts a late beat. ``tlast`` drains the windows.
-     - LATENCY_TESTS
+     - ``tb_e2e_m4``, ``tb_e2e_m2`` and ``tb_e2e_m1`` (random gaps down to the
+       minimum rate, every beat checked at exactly L), ``tb_late``, ``tb_drain``
    * - Mode 4, W = 3, hidden widths 12 and 15: 384 weights, exactly at budget,
        but 25 tiles (400 MACs) in the 4x4 mapping, so the commit is refused.
      - high
      - The tile mapping is kept and the cost rule is stated as a deviation in
        the specification and the README. A MAC-exact mapping needs a select of
        about 132 inputs in front of each MAC.
-     - BUDGET_TESTS
+     - ``tb_budget`` in each mode, ``csr_seed1``
    * - A commit with a swap lands, a second commit is accepted one clock later
        and lands eight clocks later, before the first boundary has reached the
        output. Old-epoch symbols get new settings and a half-loaded array.
@@ -41,26 +42,26 @@ Findings of the first review
      - One epoch change in flight. ``BUSY`` holds until the boundary, or the
        last beat of the K window, has left the output; a commit meanwhile is
        refused with ``ERR.CMT_BUSY``.
-     - BUSY_TESTS
+     - ``tb_commit``
    * - After a swap is accepted and before its frame start, software rewrites
        the target bank's shape to 80 tiles, and the swap loads it into 24-tile
        copies with no error.
      - high
      - A bank named by a pending or landed change is locked, and writes to it
        get ``PSLVERR``.
-     - LOCK_TESTS
+     - ``tb_commit``, ``csr_seed1``
    * - A datapath reset in the middle of a reload leaves half of each bank in
        the array, and after ``rst_n`` the array holds unknown weights.
      - high
      - After ``rst_n`` no bank is loaded and the MLP is disabled. After a
        datapath reset the active bank is reloaded under the K window.
-     - RESET_TESTS
+     - ``tb_resets``, ``mlp_seed1``
    * - Mode 1 to mode 4 at a frame start: the last mode-1 beat holds the cutter
        for four clocks, the third new beat overruns and a 3-cycle backlog stays.
      - medium
      - The first beat of a faster mode must come 4/S_old clocks after the last
        old beat. An earlier beat can overrun as specified.
-     - SPACING_TESTS
+     - ``tb_commit`` (legal spacing, and one clock early)
    * - 16QAM at a linewidth-symbol-period product of 1e-4 leaves +-pi/4 about
        every 1,000 symbols, and a slip flag on every quadrant correction would
        give about 65 false slips per 65,536 symbols.
@@ -79,7 +80,7 @@ Findings of the first review
      - medium
      - Bias is 24 bits. The worst sum is 36 x 16,384 + 2^23, well inside
        32 bits.
-     - EXTREME_TESTS
+     - ``tb_saturation``, ``mlp_seed1``
 
 Cases from the second review
 ----------------------------
@@ -98,21 +99,21 @@ Cases from the second review
      - fixed
      - Acceptance copies every shadow setting into a pending set, which alone
        is checked and loaded. Tap registers are locked while ``BUSY``.
-     - SHADOW_TEST
+     - ``tb_review_shadow``
    * - A datapath reset while an epoch change is in flight left ``BUSY`` set
        forever and the settings of each unit undefined.
      - fixed
      - A landed epoch is current in every unit after the reset. Loops restart,
        the MLP reloads under the K window, and ``BUSY`` then falls. A commit
        still waiting for its frame start stays pending.
-     - DPRESET_FLIGHT_TEST
+     - ``tb_review_dp_reset``
    * - In mode 1 with a source at one beat per clock in frames of 64 beats,
        every frame start meets a full buffer and is dropped, so a commit to
        mode 4 never lands.
      - fixed
      - A frame-start beat that meets a full buffer replaces the waiting beat,
        which is dropped and counted instead.
-     - ``inout_rate1_overrun``, ``inout_landing``, REPLACE_TEST
+     - ``inout_rate1_overrun``, ``inout_landing``, ``tb_review_replace``
    * - Looped test-chip playback changes quadrant between passes without a
        slip flag, and the comparator keeps its old rotation.
      - not built yet
@@ -126,4 +127,4 @@ Cases from the second review
      - Windows never mix segments, so data from another stream counts as zero
        in both directions. Drain slots are sent only in cycles with no data
        slot, so they never add delay.
-     - ``inout_pads``, ``cpr_freq_loop_pads``, BACKTOBACK_TEST
+     - ``inout_pads``, ``cpr_freq_loop_pads``, ``tb_review_streams``
