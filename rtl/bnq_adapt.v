@@ -1,4 +1,4 @@
-// Tap adaptation of the MIMO equalizer: live taps, block gradients and the update schedule.
+// Tap adaptation of the MIMO equalizer: live taps, block gradients, DD switch and the update schedule.
 module bnq_adapt (
     clk,
     rst_n,
@@ -55,6 +55,7 @@ module bnq_adapt (
   localparam ADAPT_SUM_W = ADAPT_DELTA_W + 1;
   localparam ADAPT_FIFO_DEPTH = 128;  // deep enough for the decision-directed reference
   localparam ADAPT_FIFO_AW = 7;
+  localparam ADAPT_GEN_W = 4;  // epochs told apart while their slots are in flight
   localparam ADAPT_CNT_W = 8;
   localparam ADAPT_BLK_MIN_LOG2 = 5;
   localparam ADAPT_ERR_STAGES = 6;
@@ -63,11 +64,15 @@ module bnq_adapt (
   localparam ADAPT_CMA_SCALE_LOG2 = 4;  // CMA_BLOCKS counts 16 blocks
   localparam ADAPT_BLOCKS_W = ADAPT_CMA_BLK_W + ADAPT_CMA_SCALE_LOG2;
   localparam [ADAPT_BLOCKS_W-1:0] ADAPT_BLOCKS_MAX = {ADAPT_BLOCKS_W{1'b1}};
+  localparam ADAPT_Y_W = 2 * BNQ_POLS * BNQ_MIMO_W;  // lane 0 of both polarizations
+  localparam ADAPT_DIST_W = 2 * (BNQ_MIMO_W + 1) + 1;  // |d - y|^2 of one polarization
+  localparam ADAPT_SING_THR_W = 4;
 
   localparam signed [ADAPT_SUM_W-1:0] ADAPT_ACC_MAX = (1 <<< (BNQ_TACC_W - 1)) - 1;
   localparam signed [ADAPT_SUM_W-1:0] ADAPT_ACC_MIN = -(1 <<< (BNQ_TACC_W - 1));
   localparam signed [ADAPT_G_W-1:0] ADAPT_DELTA_MAX = (1 <<< (ADAPT_DELTA_W - 1)) - 1;
   localparam signed [ADAPT_G_W-1:0] ADAPT_DELTA_MIN = -(1 <<< (ADAPT_DELTA_W - 1));
+  localparam [BNQ_TAP_W-1:0] ADAPT_TAP_MIN = {1'b1, {(BNQ_TAP_W - 1) {1'b0}}};
 
   // Control word carried with every data slot through the error and gradient stages.
   localparam CTL_VALID = 0;
@@ -76,7 +81,13 @@ module bnq_adapt (
   localparam CTL_LAST = 3;
   localparam CTL_BLK = 4;  // 2 bits, block index mod 4
   localparam CTL_EPOCH = 6;
-  localparam CTL_W = 7;
+  localparam CTL_LOAD = 7;  // epoch start that restarts the adaptation
+  localparam CTL_RDE = 8;
+  localparam CTL_DD = 9;  // set from stage 6 on
+  localparam CTL_IDX = 10;  // 7 bits, regressor FIFO entry
+  localparam CTL_GEN = 17;  // 4 bits, epoch generation
+  localparam CTL_W = 21;
+  localparam ADAPT_Q_W = CTL_W + ADAPT_Y_W;
 
   // TAKE SIDE SETTINGS
   wire [            3:0] adapt_take_ntaps;
@@ -94,6 +105,7 @@ module bnq_adapt (
   // The first data slot after a reset starts an epoch and loads the taps whatever its tag says.
   reg adapt_loaded_q;
   reg [ADAPT_OFF_W-1:0] adapt_take_off_q;
+  reg [ADAPT_GEN_W-1:0] adapt_take_gen_q;
   wire adapt_take_data;
   wire adapt_take_estart;
   wire adapt_take_load;
@@ -110,7 +122,7 @@ module bnq_adapt (
   reg [1:0] adapt_pend_blk_q;
   reg adapt_cur_new_q;
   reg [1:0] adapt_cur_blk_q;
-  reg [1:0] adapt_flush_q;  // epoch starts taken but not yet through the pipeline
+  reg [ADAPT_GEN_W-1:0] adapt_cur_gen_q;
 
   assign adapt_take_data = mimo_take && !mimo_take_tag[BNQ_TAG_PAD];
   assign adapt_take_estart = adapt_take_data && (mimo_take_tag[BNQ_TAG_ESTART] || !adapt_loaded_q);
@@ -128,9 +140,13 @@ module bnq_adapt (
     if (!rst_n) begin
       adapt_loaded_q   <= 1'b0;
       adapt_take_off_q <= {ADAPT_OFF_W{1'b0}};
+      adapt_take_gen_q <= {ADAPT_GEN_W{1'b0}};
     end else if (adapt_take_data) begin
       adapt_loaded_q   <= 1'b1;
       adapt_take_off_q <= adapt_take_off + {{(ADAPT_OFF_W - 1) {1'b0}}, 1'b1};
+      if (adapt_take_estart) begin
+        adapt_take_gen_q <= adapt_take_gen_q + {{(ADAPT_GEN_W - 1) {1'b0}}, 1'b1};
+      end
     end
   end
 
@@ -161,10 +177,11 @@ module bnq_adapt (
   endgenerate
 
   // REGRESSOR FIFO
-  // Written at the take of every data slot and read in the same order when its error is ready.
+  // Written at the take of every data slot. Each slot carries its entry, so a slot dropped at an epoch
+  // change leaves no hole to skip.
   reg  [ADAPT_FIFO_AW-1:0] adapt_wr_ptr_q;
-  reg  [ADAPT_FIFO_AW-1:0] adapt_rd_ptr_q;
   wire                     adapt_fifo_re;
+  wire [ADAPT_FIFO_AW-1:0] adapt_fifo_raddr;
   wire [   BNQ_REGR_W-1:0] adapt_regr_s7;
 
   bnq_ram_1r1w #(
@@ -176,62 +193,146 @@ module bnq_adapt (
       .waddr(adapt_wr_ptr_q),
       .wdata(mimo_regr),
       .re   (adapt_fifo_re),
-      .raddr(adapt_rd_ptr_q),
+      .raddr(adapt_fifo_raddr),
       .rdata(adapt_regr_s7)
   );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       adapt_wr_ptr_q <= {ADAPT_FIFO_AW{1'b0}};
-      adapt_rd_ptr_q <= {ADAPT_FIFO_AW{1'b0}};
-    end else begin
-      if (adapt_take_data) begin
-        adapt_wr_ptr_q <= adapt_wr_ptr_q + {{(ADAPT_FIFO_AW - 1) {1'b0}}, 1'b1};
-      end
-      if (adapt_fifo_re) begin
-        adapt_rd_ptr_q <= adapt_rd_ptr_q + {{(ADAPT_FIFO_AW - 1) {1'b0}}, 1'b1};
-      end
+    end else if (adapt_take_data) begin
+      adapt_wr_ptr_q <= adapt_wr_ptr_q + {{(ADAPT_FIFO_AW - 1) {1'b0}}, 1'b1};
     end
   end
 
   // OUTPUT SIDE SCHEDULE
-  wire [ADAPT_BLK_W-1:0] adapt_out_blk_cfg;
-  reg                    adapt_out_seen_q;
-  reg  [ADAPT_OFF_W-1:0] adapt_out_off_q;
-  wire                   adapt_out_data;
-  wire                   adapt_out_estart;
-  wire [ADAPT_OFF_W-1:0] adapt_out_off;
-  wire [ADAPT_OFF_W-1:0] adapt_out_mask;
-  wire [      CTL_W-1:0] adapt_ctl_s0;
+  wire [  ADAPT_BLK_W-1:0] adapt_out_blk_cfg;
+  reg                      adapt_out_seen_q;
+  reg  [  ADAPT_OFF_W-1:0] adapt_out_off_q;
+  reg  [ADAPT_FIFO_AW-1:0] adapt_out_idx_q;
+  reg  [  ADAPT_GEN_W-1:0] adapt_out_gen_q;
+  wire                     adapt_out_data;
+  wire                     adapt_out_estart;
+  wire [  ADAPT_OFF_W-1:0] adapt_out_off;
+  wire [  ADAPT_OFF_W-1:0] adapt_out_mask;
+  wire [  ADAPT_GEN_W-1:0] adapt_out_gen;
+  wire [        CTL_W-1:0] adapt_ctl_out;
+  wire                     adapt_out_en;
+  wire                     adapt_out_restart;
+  wire                     adapt_out_dd_en;
+  wire                     adapt_out_rde;
 
   assign adapt_out_blk_cfg = mimo_tag[BNQ_TAG_EPOCH] ? csr_cfg1[BNQ_CFG_ADAPT_BLK+:ADAPT_BLK_W]
                                                      : csr_cfg0[BNQ_CFG_ADAPT_BLK+:ADAPT_BLK_W];
+  assign adapt_out_en = mimo_tag[BNQ_TAG_EPOCH] ? csr_cfg1[BNQ_CFG_ADAPT_EN] : csr_cfg0[BNQ_CFG_ADAPT_EN];
+  assign adapt_out_restart = mimo_tag[BNQ_TAG_EPOCH] ? csr_cfg1[BNQ_CFG_RESTART] : csr_cfg0[BNQ_CFG_RESTART];
+  assign adapt_out_dd_en = mimo_tag[BNQ_TAG_EPOCH] ? csr_cfg1[BNQ_CFG_DD_EN] : csr_cfg0[BNQ_CFG_DD_EN];
   assign adapt_out_data = mimo_valid && !mimo_tag[BNQ_TAG_PAD];
   assign adapt_out_estart = adapt_out_data && (mimo_tag[BNQ_TAG_ESTART] || !adapt_out_seen_q);
   assign adapt_out_off = adapt_out_estart ? {ADAPT_OFF_W{1'b0}} : adapt_out_off_q;
   assign adapt_out_mask = ({{(ADAPT_OFF_W - 1) {1'b0}}, 1'b1} << (adapt_out_blk_cfg + ADAPT_BLK_MIN_LOG2))
       - {{(ADAPT_OFF_W - 1) {1'b0}}, 1'b1};
+  assign adapt_out_gen = adapt_out_estart ? adapt_out_gen_q + {{(ADAPT_GEN_W - 1) {1'b0}}, 1'b1}
+                                          : adapt_out_gen_q;
 
-  assign adapt_ctl_s0[CTL_VALID] = adapt_out_data;
-  assign adapt_ctl_s0[CTL_ESTART] = adapt_out_estart;
-  assign adapt_ctl_s0[CTL_FIRST] = (adapt_out_off & adapt_out_mask) == {ADAPT_OFF_W{1'b0}};
-  assign adapt_ctl_s0[CTL_LAST] = (adapt_out_off & adapt_out_mask) == adapt_out_mask;
-  assign adapt_ctl_s0[CTL_BLK+:2] = adapt_out_off[adapt_out_blk_cfg+ADAPT_BLK_MIN_LOG2+:2];
-  assign adapt_ctl_s0[CTL_EPOCH] = mimo_tag[BNQ_TAG_EPOCH];
+  assign adapt_ctl_out[CTL_VALID] = adapt_out_data;
+  assign adapt_ctl_out[CTL_ESTART] = adapt_out_estart;
+  assign adapt_ctl_out[CTL_FIRST] = (adapt_out_off & adapt_out_mask) == {ADAPT_OFF_W{1'b0}};
+  assign adapt_ctl_out[CTL_LAST] = (adapt_out_off & adapt_out_mask) == adapt_out_mask;
+  assign adapt_ctl_out[CTL_BLK+:2] = adapt_out_off[adapt_out_blk_cfg+ADAPT_BLK_MIN_LOG2+:2];
+  assign adapt_ctl_out[CTL_EPOCH] = mimo_tag[BNQ_TAG_EPOCH];
+  assign adapt_ctl_out[CTL_LOAD] = adapt_out_estart && (adapt_out_restart || !adapt_out_seen_q);
+  assign adapt_ctl_out[CTL_RDE] = adapt_out_rde;
+  assign adapt_ctl_out[CTL_DD] = 1'b0;
+  assign adapt_ctl_out[CTL_IDX+:ADAPT_FIFO_AW] = adapt_out_idx_q;
+  assign adapt_ctl_out[CTL_GEN+:ADAPT_GEN_W] = adapt_out_gen;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       adapt_out_seen_q <= 1'b0;
       adapt_out_off_q  <= {ADAPT_OFF_W{1'b0}};
+      adapt_out_idx_q  <= {ADAPT_FIFO_AW{1'b0}};
+      adapt_out_gen_q  <= {ADAPT_GEN_W{1'b0}};
     end else if (adapt_out_data) begin
       adapt_out_seen_q <= 1'b1;
       adapt_out_off_q  <= adapt_out_off + {{(ADAPT_OFF_W - 1) {1'b0}}, 1'b1};
+      adapt_out_idx_q  <= adapt_out_idx_q + {{(ADAPT_FIFO_AW - 1) {1'b0}}, 1'b1};
+      adapt_out_gen_q  <= adapt_out_gen;
     end
   end
 
+  // CMA TO RDE SWITCH
+  // Blocks are counted as their last slot leaves the MIMO, ahead of the error pipeline, so the error of
+  // a slot sees every block that ended before it. The count survives an epoch start without RESTART.
+  wire [BNQ_FMT_W-1:0] adapt_out_fmt;
+  wire [ADAPT_CMA_BLK_W-1:0] adapt_out_cma_blocks;
+  wire [ADAPT_BLOCKS_W-1:0] adapt_out_blocks;
+  reg [ADAPT_BLOCKS_W-1:0] adapt_blocks_q;
+
+  assign adapt_out_fmt = mimo_tag[BNQ_TAG_EPOCH] ? csr_cfg1[BNQ_CFG_FMT+:BNQ_FMT_W]
+                                                 : csr_cfg0[BNQ_CFG_FMT+:BNQ_FMT_W];
+  assign adapt_out_cma_blocks = mimo_tag[BNQ_TAG_EPOCH] ? csr_cfg1[BNQ_CFG_CMA_BLOCKS+:ADAPT_CMA_BLK_W]
+                                                        : csr_cfg0[BNQ_CFG_CMA_BLOCKS+:ADAPT_CMA_BLK_W];
+  assign adapt_out_blocks = (adapt_out_estart && adapt_out_restart) ? {ADAPT_BLOCKS_W{1'b0}} : adapt_blocks_q;
+  assign adapt_out_rde = (adapt_out_fmt != BNQ_FMT_QPSK)
+      && (adapt_out_blocks >= {adapt_out_cma_blocks, {ADAPT_CMA_SCALE_LOG2{1'b0}}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      adapt_blocks_q <= {ADAPT_BLOCKS_W{1'b0}};
+    end else if (adapt_out_data) begin
+      if (adapt_ctl_out[CTL_LAST] && adapt_out_en && (adapt_out_blocks != ADAPT_BLOCKS_MAX)) begin
+        adapt_blocks_q <= adapt_out_blocks + {{(ADAPT_BLOCKS_W - 1) {1'b0}}, 1'b1};
+      end else begin
+        adapt_blocks_q <= adapt_out_blocks;
+      end
+    end
+  end
+
+  // DECISION WAIT QUEUE
+  // Slots of an epoch with DD.EN wait for their decision. An epoch without it enters at once.
+  wire                 adapt_q_push;
+  wire                 adapt_q_pop;
+  wire                 adapt_fb_dd_en;
+  wire                 adapt_direct;
+  wire                 adapt_q_enter;
+  wire [ADAPT_Q_W-1:0] adapt_q_rdata;
+  wire [ BNQ_FB_W-1:0] adapt_q_ref;
+
+  assign adapt_fb_dd_en = cpr_fb_tag[BNQ_TAG_EPOCH] ? csr_cfg1[BNQ_CFG_DD_EN] : csr_cfg0[BNQ_CFG_DD_EN];
+  assign adapt_q_push = adapt_out_data && adapt_out_dd_en;
+  assign adapt_q_pop = cpr_fb_valid && !cpr_fb_tag[BNQ_TAG_PAD] && adapt_fb_dd_en;
+  assign adapt_direct = adapt_out_data && !adapt_out_dd_en;
+
+  bnq_adapt_queue #(
+      .QUEUE_W(ADAPT_Q_W)
+  ) u_queue (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .queue_push  (adapt_q_push),
+      .queue_wdata ({mimo_data[ADAPT_Y_W-1:0], adapt_ctl_out}),
+      .queue_pop   (adapt_q_pop),
+      .queue_ref   (cpr_fb_ref),
+      .queue_direct(adapt_direct),
+      .queue_enter (adapt_q_enter),
+      .queue_rdata (adapt_q_rdata),
+      .queue_ref_q (adapt_q_ref)
+  );
+
+  // ERROR PIPELINE ENTRY
+  wire [    CTL_W-1:0] adapt_ctl_s0;
+  wire [ADAPT_Y_W-1:0] adapt_y_s0;
+  wire [ BNQ_FB_W-1:0] adapt_d_s0;
+
+  assign adapt_ctl_s0 = adapt_direct ? adapt_ctl_out : adapt_q_enter ? adapt_q_rdata[CTL_W-1:0] : {CTL_W{1'b0}};
+  assign adapt_y_s0 = adapt_direct ? mimo_data[ADAPT_Y_W-1:0] : adapt_q_rdata[ADAPT_Q_W-1:CTL_W];
+  assign adapt_d_s0 = adapt_q_ref;
+
   // CONTROL PIPELINE
-  reg [CTL_W-1:0] adapt_ctl_q[1:ADAPT_LAST_STAGE];
-  integer stage;
+  // The DD flag of a slot joins its control word at stage 6, after the switch state has seen the slot.
+  reg     [CTL_W-1:0] adapt_ctl_q      [1:ADAPT_LAST_STAGE];
+  wire                adapt_dd_slot_s5;
+  integer             stage;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -243,80 +344,76 @@ module bnq_adapt (
       for (stage = 2; stage <= ADAPT_LAST_STAGE; stage = stage + 1) begin
         adapt_ctl_q[stage] <= adapt_ctl_q[stage-1];
       end
+      adapt_ctl_q[6][CTL_DD] <= adapt_dd_slot_s5;
     end
   end
 
   assign adapt_fifo_re = adapt_ctl_q[ADAPT_ERR_STAGES][CTL_VALID];
+  assign adapt_fifo_raddr = adapt_ctl_q[ADAPT_ERR_STAGES][CTL_IDX+:ADAPT_FIFO_AW];
 
-  // BLIND ERROR, LANE 0 OF EACH OUTPUT POLARIZATION
-  wire [  BNQ_FMT_W-1:0] adapt_out_fmt;
-  wire [           23:0] adapt_out_cma_r;
-  wire [            3:0] adapt_out_dec_shift;
-  wire [2*BNQ_ERR_W-1:0] adapt_e_s6          [0:BNQ_POLS-1];
-  wire [            1:0] adapt_clip_s6       [0:BNQ_POLS-1];
+  // ERRORS, LANE 0 OF EACH OUTPUT POLARIZATION
+  wire [   BNQ_FMT_W-1:0] adapt_s0_fmt;
+  wire [            23:0] adapt_s0_cma_r;
+  wire [             3:0] adapt_s0_dec_shift;
+  wire [ 2*BNQ_ERR_W-1:0] adapt_e_s6         [0:BNQ_POLS-1];
+  wire [             1:0] adapt_clip_s6      [0:BNQ_POLS-1];
+  wire [ADAPT_DIST_W-1:0] adapt_dist_s3      [0:BNQ_POLS-1];
 
-  assign adapt_out_fmt = mimo_tag[BNQ_TAG_EPOCH] ? csr_cfg1[BNQ_CFG_FMT+:BNQ_FMT_W]
-                                                 : csr_cfg0[BNQ_CFG_FMT+:BNQ_FMT_W];
-  assign adapt_out_cma_r = mimo_tag[BNQ_TAG_EPOCH] ? csr_cfg1[BNQ_CFG_CMA_R+:24]
-                                                   : csr_cfg0[BNQ_CFG_CMA_R+:24];
-  assign adapt_out_dec_shift = mimo_tag[BNQ_TAG_EPOCH] ? csr_cfg1[BNQ_CFG_DEC_SHIFT+:4]
-                                                       : csr_cfg0[BNQ_CFG_DEC_SHIFT+:4];
-
-  // CMA TO RDE SWITCH
-  // Blocks are counted as their last slot leaves the MIMO, ahead of the error pipeline, so the error of
-  // a slot sees every block that ended before it. The count survives an epoch start without RESTART.
-  wire                       adapt_out_en;
-  wire                       adapt_out_restart;
-  wire [ADAPT_CMA_BLK_W-1:0] adapt_out_cma_blocks;
-  wire [ ADAPT_BLOCKS_W-1:0] adapt_out_blocks;
-  wire                       adapt_out_rde;
-  reg  [ ADAPT_BLOCKS_W-1:0] adapt_blocks_q;
-
-  assign adapt_out_en = mimo_tag[BNQ_TAG_EPOCH] ? csr_cfg1[BNQ_CFG_ADAPT_EN] : csr_cfg0[BNQ_CFG_ADAPT_EN];
-  assign adapt_out_restart = mimo_tag[BNQ_TAG_EPOCH] ? csr_cfg1[BNQ_CFG_RESTART] : csr_cfg0[BNQ_CFG_RESTART];
-  assign adapt_out_cma_blocks = mimo_tag[BNQ_TAG_EPOCH] ? csr_cfg1[BNQ_CFG_CMA_BLOCKS+:ADAPT_CMA_BLK_W]
-                                                        : csr_cfg0[BNQ_CFG_CMA_BLOCKS+:ADAPT_CMA_BLK_W];
-  assign adapt_out_blocks = (adapt_out_estart && adapt_out_restart) ? {ADAPT_BLOCKS_W{1'b0}} : adapt_blocks_q;
-  assign adapt_out_rde = (adapt_out_fmt != BNQ_FMT_QPSK)
-      && (adapt_out_blocks >= {adapt_out_cma_blocks, {ADAPT_CMA_SCALE_LOG2{1'b0}}});
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      adapt_blocks_q <= {ADAPT_BLOCKS_W{1'b0}};
-    end else if (adapt_out_data) begin
-      if (adapt_ctl_s0[CTL_LAST] && adapt_out_en && (adapt_out_blocks != ADAPT_BLOCKS_MAX)) begin
-        adapt_blocks_q <= adapt_out_blocks + {{(ADAPT_BLOCKS_W - 1) {1'b0}}, 1'b1};
-      end else begin
-        adapt_blocks_q <= adapt_out_blocks;
-      end
-    end
-  end
+  assign adapt_s0_fmt = adapt_ctl_s0[CTL_EPOCH] ? csr_cfg1[BNQ_CFG_FMT+:BNQ_FMT_W]
+                                                : csr_cfg0[BNQ_CFG_FMT+:BNQ_FMT_W];
+  assign adapt_s0_cma_r = adapt_ctl_s0[CTL_EPOCH] ? csr_cfg1[BNQ_CFG_CMA_R+:24] : csr_cfg0[BNQ_CFG_CMA_R+:24];
+  assign adapt_s0_dec_shift = adapt_ctl_s0[CTL_EPOCH] ? csr_cfg1[BNQ_CFG_DEC_SHIFT+:4]
+                                                      : csr_cfg0[BNQ_CFG_DEC_SHIFT+:4];
 
   genvar pol;
   generate
     for (pol = 0; pol < BNQ_POLS; pol = pol + 1) begin : g_err
       bnq_adapt_err u_err (
           .clk             (clk),
-          .err_fmt_s0      (adapt_out_fmt),
-          .err_rde_s0      (adapt_out_rde),
-          .err_cma_r_s0    (adapt_out_cma_r),
-          .err_dec_shift_s0(adapt_out_dec_shift),
-          .err_y_s0        (mimo_data[2*pol*BNQ_MIMO_W+:2*BNQ_MIMO_W]),
+          .err_fmt_s0      (adapt_s0_fmt),
+          .err_rde_s0      (adapt_ctl_s0[CTL_RDE]),
+          .err_cma_r_s0    (adapt_s0_cma_r),
+          .err_dec_shift_s0(adapt_s0_dec_shift),
+          .err_y_s0        (adapt_y_s0[2*pol*BNQ_MIMO_W+:2*BNQ_MIMO_W]),
+          .err_d_s0        (adapt_d_s0[2*pol*BNQ_SYM_W+:2*BNQ_SYM_W]),
+          .err_dd_s6       (adapt_ctl_q[6][CTL_DD]),
+          .err_dist_s3     (adapt_dist_s3[pol]),
           .err_e_s6        (adapt_e_s6[pol]),
           .err_clip_s6     (adapt_clip_s6[pol])
       );
     end
   endgenerate
 
+  // SWITCH TO DD
+  bnq_adapt_switch u_switch (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .csr_cfg0         (csr_cfg0),
+      .csr_cfg1         (csr_cfg1),
+      .switch_valid_s3  (adapt_ctl_q[3][CTL_VALID]),
+      .switch_first_s3  (adapt_ctl_q[3][CTL_FIRST]),
+      .switch_dist0_s3  (adapt_dist_s3[0]),
+      .switch_dist1_s3  (adapt_dist_s3[1]),
+      .switch_epoch_s4  (adapt_ctl_q[4][CTL_EPOCH]),
+      .switch_valid_s5  (adapt_ctl_q[5][CTL_VALID]),
+      .switch_last_s5   (adapt_ctl_q[5][CTL_LAST]),
+      .switch_load_s5   (adapt_ctl_q[5][CTL_LOAD]),
+      .switch_epoch_s5  (adapt_ctl_q[5][CTL_EPOCH]),
+      .switch_dd_slot_s5(adapt_dd_slot_s5),
+      .switch_dd_mode   (adapt_dd)
+  );
+
   // STAGE 7: ERROR REGISTER
   reg [2*BNQ_ERR_W-1:0] adapt_e_s7[0:BNQ_POLS-1];
   reg [BNQ_SAT_CNT_W-1:0] adapt_sat_err_q;
   wire [BNQ_SAT_CNT_W-1:0] adapt_clip_count;
+  wire adapt_en_s6;
 
   assign adapt_clip_count = {{(BNQ_SAT_CNT_W - 1) {1'b0}}, adapt_clip_s6[0][0]}
       + {{(BNQ_SAT_CNT_W - 1) {1'b0}}, adapt_clip_s6[0][1]}
       + {{(BNQ_SAT_CNT_W - 1) {1'b0}}, adapt_clip_s6[1][0]}
       + {{(BNQ_SAT_CNT_W - 1) {1'b0}}, adapt_clip_s6[1][1]};
+  assign adapt_en_s6 = adapt_ctl_q[6][CTL_EPOCH] ? csr_cfg1[BNQ_CFG_ADAPT_EN] : csr_cfg0[BNQ_CFG_ADAPT_EN];
 
   always @(posedge clk) begin
     adapt_e_s7[0] <= adapt_e_s6[0];
@@ -327,7 +424,8 @@ module bnq_adapt (
     if (!rst_n) begin
       adapt_sat_err_q <= {BNQ_SAT_CNT_W{1'b0}};
     end else begin
-      adapt_sat_err_q <= adapt_ctl_q[ADAPT_ERR_STAGES][CTL_VALID] ? adapt_clip_count : {BNQ_SAT_CNT_W{1'b0}};
+      adapt_sat_err_q <= (adapt_ctl_q[ADAPT_ERR_STAGES][CTL_VALID] && adapt_en_s6)
+          ? adapt_clip_count : {BNQ_SAT_CNT_W{1'b0}};
     end
   end
 
@@ -400,34 +498,83 @@ module bnq_adapt (
   endgenerate
 
   // STAGE 10: BLOCK UPDATE STEP
-  wire [   ADAPT_MU_W-1:0] adapt_mu_s9;
-  wire                     adapt_en_s10;
-  wire [              3:0] adapt_ntaps_s10;
-  reg  [ADAPT_DELTA_W-1:0] adapt_delta_q   [0:ADAPT_REALS-1];
+  wire [      ADAPT_MU_W-1:0] adapt_mu_s9;
+  wire                        adapt_en_s10;
+  wire [                 3:0] adapt_ntaps_s10;
+  wire                        adapt_sing_en_s10;
+  wire [ADAPT_SING_THR_W-1:0] adapt_sing_thr_s10;
+  reg  [   ADAPT_DELTA_W-1:0] adapt_delta_q      [0:ADAPT_REALS-1];
 
-  assign adapt_mu_s9 = adapt_ctl_q[9][CTL_EPOCH] ? csr_cfg1[BNQ_CFG_MU_CMA+:ADAPT_MU_W]
-                                                 : csr_cfg0[BNQ_CFG_MU_CMA+:ADAPT_MU_W];
+  assign adapt_mu_s9 = adapt_ctl_q[9][CTL_EPOCH]
+      ? (adapt_ctl_q[9][CTL_DD] ? csr_cfg1[BNQ_CFG_MU_DD+:ADAPT_MU_W] : csr_cfg1[BNQ_CFG_MU_CMA+:ADAPT_MU_W])
+      : (adapt_ctl_q[9][CTL_DD] ? csr_cfg0[BNQ_CFG_MU_DD+:ADAPT_MU_W] : csr_cfg0[BNQ_CFG_MU_CMA+:ADAPT_MU_W]);
   assign adapt_en_s10 = adapt_ctl_q[10][CTL_EPOCH] ? csr_cfg1[BNQ_CFG_ADAPT_EN] : csr_cfg0[BNQ_CFG_ADAPT_EN];
   assign adapt_ntaps_s10 = adapt_ctl_q[10][CTL_EPOCH] ? csr_cfg1[BNQ_CFG_NTAPS+:4]
                                                       : csr_cfg0[BNQ_CFG_NTAPS+:4];
+  assign adapt_sing_en_s10 = adapt_ctl_q[10][CTL_EPOCH] ? csr_cfg1[BNQ_CFG_SING_EN] : csr_cfg0[BNQ_CFG_SING_EN];
+  assign adapt_sing_thr_s10 = adapt_ctl_q[10][CTL_EPOCH] ? csr_cfg1[BNQ_CFG_SING_THR+:ADAPT_SING_THR_W]
+                                                         : csr_cfg0[BNQ_CFG_SING_THR+:ADAPT_SING_THR_W];
 
   // STAGE 11: ACCUMULATORS
+  // An epoch start reloads the accumulators from the live taps. While a singularity check still reads
+  // them, the reload waits for its decision, which is safe because the next block end is at least 32
+  // slots away.
   wire                   adapt_block_end;
   wire                   adapt_cur_reset;
+  wire                   adapt_sing_busy;
+  wire                   adapt_sing_done;
+  wire                   adapt_sing_hit;
+  wire                   adapt_sing_free;
+  wire                   adapt_rebuild;
+  reg                    adapt_reset_wait_q;
+  reg  [            3:0] adapt_cur_ntaps_q;
   reg  [ADAPT_REALS-1:0] adapt_clamp_q;
+  wire [ BNQ_TACC_W-1:0] adapt_next_cur     [0:ADAPT_REALS-1];
+  wire [ BNQ_TAPS_W-1:0] adapt_cur_taps;
+  wire                   adapt_hand_over;
 
   assign adapt_block_end = adapt_ctl_q[10][CTL_VALID] && adapt_ctl_q[10][CTL_LAST] && adapt_en_s10;
-  assign adapt_cur_reset = adapt_ctl_q[10][CTL_VALID] && adapt_ctl_q[10][CTL_ESTART];
+  assign adapt_sing_free = !adapt_sing_busy || adapt_sing_done;
+  assign adapt_cur_reset = ((adapt_ctl_q[10][CTL_VALID] && adapt_ctl_q[10][CTL_ESTART]) || adapt_reset_wait_q)
+      && adapt_sing_free;
+  assign adapt_rebuild = adapt_sing_done && adapt_sing_hit;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      adapt_reset_wait_q <= 1'b0;
+      adapt_cur_ntaps_q  <= 4'd0;
+    end else begin
+      if (adapt_cur_reset) begin
+        adapt_reset_wait_q <= 1'b0;
+      end else if (adapt_ctl_q[10][CTL_VALID] && adapt_ctl_q[10][CTL_ESTART]) begin
+        adapt_reset_wait_q <= 1'b1;
+      end
+      if (adapt_block_end) begin
+        adapt_cur_ntaps_q <= adapt_ntaps_s10;
+      end
+    end
+  end
 
   generate
     for (real_i = 0; real_i < ADAPT_REALS; real_i = real_i + 1) begin : g_acc
+      localparam ADAPT_F = real_i / (2 * BNQ_NTAPS);
       localparam ADAPT_K = (real_i / 2) % BNQ_NTAPS;
+      localparam ADAPT_C = real_i % 2;
       localparam ADAPT_DIST = (ADAPT_K > BNQ_TAP_CENTER) ? ADAPT_K - BNQ_TAP_CENTER : BNQ_TAP_CENTER - ADAPT_K;
+      // Orthogonal complement: h_yx[k] = -conj(h_xy[14-k]), h_yy[k] = conj(h_xx[14-k]).
+      localparam ADAPT_Y_TAP = ADAPT_F >= 2;
+      localparam ADAPT_SRC = ((ADAPT_F == 2 ? 1 : 0) * BNQ_NTAPS + (BNQ_NTAPS - 1 - ADAPT_K)) * 2 + ADAPT_C;
+      localparam ADAPT_NEG = (ADAPT_F == 2 && ADAPT_C == 0) || (ADAPT_F == 3 && ADAPT_C == 1);
       wire signed [ADAPT_G_W-1:0] adapt_step;
       wire signed [ADAPT_SUM_W-1:0] adapt_sum;
       wire adapt_used;
+      wire adapt_cur_used;
       wire adapt_high;
       wire adapt_low;
+      wire [BNQ_TAP_W-1:0] adapt_src_tap;
+      wire adapt_src_min;
+      wire [BNQ_TACC_W-1:0] adapt_rebuilt;
+      wire adapt_swap;
 
       assign adapt_step = adapt_g_q[real_i] >>> adapt_mu_s9;
 
@@ -442,6 +589,7 @@ module bnq_adapt (
       end
 
       assign adapt_used = (2 * ADAPT_DIST + 1) <= adapt_ntaps_s10;
+      assign adapt_cur_used = (2 * ADAPT_DIST + 1) <= adapt_cur_ntaps_q;
       assign adapt_sum = $signed(
           {{(ADAPT_SUM_W - BNQ_TACC_W) {adapt_cur_q[real_i][BNQ_TACC_W-1]}}, adapt_cur_q[real_i]}
       ) + $signed(
@@ -450,17 +598,31 @@ module bnq_adapt (
       assign adapt_high = adapt_sum > ADAPT_ACC_MAX;
       assign adapt_low = adapt_sum < ADAPT_ACC_MIN;
 
+      // A negated tap of -2048 does not fit, so it clamps to the top of the accumulator range.
+      assign adapt_src_tap = adapt_cur_q[ADAPT_SRC][BNQ_TACC_W-1:BNQ_TACC_FRAC];
+      assign adapt_src_min = ADAPT_NEG && (adapt_src_tap == ADAPT_TAP_MIN);
+      assign adapt_rebuilt = adapt_src_min ? ADAPT_ACC_MAX[BNQ_TACC_W-1:0]
+          : {ADAPT_NEG ? -adapt_src_tap : adapt_src_tap, {BNQ_TACC_FRAC{1'b0}}};
+      assign adapt_swap = ADAPT_Y_TAP && adapt_rebuild && adapt_cur_used;
+      assign adapt_next_cur[real_i] = adapt_swap ? adapt_rebuilt : adapt_cur_q[real_i];
+
+      assign adapt_cur_taps[real_i*BNQ_TAP_W+:BNQ_TAP_W] = adapt_cur_used
+          ? adapt_cur_q[real_i][BNQ_TACC_W-1:BNQ_TACC_FRAC] : {BNQ_TAP_W{1'b0}};
+
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           adapt_cur_q[real_i]   <= {BNQ_TACC_W{1'b0}};
           adapt_clamp_q[real_i] <= 1'b0;
         end else begin
-          adapt_clamp_q[real_i] <= adapt_block_end && adapt_used && (adapt_high || adapt_low);
+          adapt_clamp_q[real_i] <= (adapt_block_end && adapt_used && (adapt_high || adapt_low))
+              || (adapt_swap && adapt_src_min);
           if (adapt_cur_reset) begin
             adapt_cur_q[real_i] <= adapt_live_q[real_i];
           end else if (adapt_block_end && adapt_used) begin
             adapt_cur_q[real_i] <= adapt_high ? ADAPT_ACC_MAX[BNQ_TACC_W-1:0]
                 : adapt_low ? ADAPT_ACC_MIN[BNQ_TACC_W-1:0] : adapt_sum[BNQ_TACC_W-1:0];
+          end else begin
+            adapt_cur_q[real_i] <= adapt_next_cur[real_i];
           end
         end
       end
@@ -468,33 +630,47 @@ module bnq_adapt (
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           adapt_pend_q[real_i] <= {BNQ_TACC_W{1'b0}};
-        end else if (adapt_cur_new_q && !adapt_pend_vld_q && adapt_flush_q == 2'd0) begin
-          adapt_pend_q[real_i] <= adapt_cur_q[real_i];
+        end else if (adapt_hand_over) begin
+          adapt_pend_q[real_i] <= adapt_next_cur[real_i];
         end
       end
     end
   endgenerate
 
-  // UPDATE HAND-OVER
-  // A finished update waits in the pending set until the first take of the block after next. Updates of
-  // an epoch whose successor has already been taken are dropped.
-  wire adapt_hand_over;
+  // SINGULARITY CHECK
+  bnq_adapt_sing u_sing (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .sing_start(adapt_block_end && adapt_sing_en_s10),
+      .sing_thr  (adapt_sing_thr_s10),
+      .sing_taps (adapt_cur_taps),
+      .sing_busy (adapt_sing_busy),
+      .sing_done (adapt_sing_done),
+      .sing_hit  (adapt_sing_hit)
+  );
 
-  assign adapt_hand_over = adapt_cur_new_q && !adapt_pend_vld_q && (adapt_flush_q == 2'd0);
+  assign adapt_sing = adapt_rebuild;
+
+  // UPDATE HAND-OVER
+  // A finished update, rebuilt if the check says so, waits in the pending set until the first take of
+  // the block after next. Updates of an epoch whose successor has already been taken are dropped.
+  assign adapt_hand_over = adapt_cur_new_q && !adapt_pend_vld_q && adapt_sing_free && !adapt_cur_reset
+      && (adapt_cur_gen_q == adapt_take_gen_q);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      adapt_cur_new_q <= 1'b0;
-      adapt_cur_blk_q <= 2'd0;
+      adapt_cur_new_q  <= 1'b0;
+      adapt_cur_blk_q  <= 2'd0;
+      adapt_cur_gen_q  <= {ADAPT_GEN_W{1'b0}};
       adapt_pend_vld_q <= 1'b0;
       adapt_pend_blk_q <= 2'd0;
-      adapt_flush_q <= 2'd0;
     end else begin
       if (adapt_cur_reset) begin
         adapt_cur_new_q <= 1'b0;
       end else if (adapt_block_end) begin
         adapt_cur_new_q <= 1'b1;
         adapt_cur_blk_q <= adapt_ctl_q[10][CTL_BLK+:2];
+        adapt_cur_gen_q <= adapt_ctl_q[10][CTL_GEN+:ADAPT_GEN_W];
       end else if (adapt_hand_over) begin
         adapt_cur_new_q <= 1'b0;
       end
@@ -505,8 +681,6 @@ module bnq_adapt (
         adapt_pend_vld_q <= 1'b1;
         adapt_pend_blk_q <= adapt_cur_blk_q;
       end
-
-      adapt_flush_q <= adapt_flush_q + {1'b0, adapt_take_estart} - {1'b0, adapt_cur_reset};
     end
   end
 
@@ -538,10 +712,5 @@ module bnq_adapt (
   end
 
   assign adapt_sat_loop = adapt_loop_out[BNQ_SAT_CNT_W-1:0];
-
-  // NOT BUILT
-  // Decision-directed adaptation and the singularity rebuild are not implemented in this unit.
-  assign adapt_dd = 1'b0;
-  assign adapt_sing = 1'b0;
 
 endmodule

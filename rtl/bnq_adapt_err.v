@@ -1,4 +1,4 @@
-// Blind adaptation error of one output polarization, CMA or RDE, in six pipeline stages.
+// Adaptation error of one output polarization, CMA, RDE or DD, in six pipeline stages.
 module bnq_adapt_err (
     clk,
     err_fmt_s0,
@@ -6,6 +6,9 @@ module bnq_adapt_err (
     err_cma_r_s0,
     err_dec_shift_s0,
     err_y_s0,
+    err_d_s0,
+    err_dd_s6,
+    err_dist_s3,
     err_e_s6,
     err_clip_s6
 );
@@ -21,6 +24,9 @@ module bnq_adapt_err (
   localparam ERR_RINGS16 = 3;
   localparam ERR_RINGS64 = 9;
   localparam ERR_CMP_W = 48;  // thresholds shifted by up to 2 DEC_SHIFT = 30
+  localparam ERR_DIFF_W = BNQ_MIMO_W + 1;  // decision minus output
+  localparam ERR_DSQ_W = 2 * ERR_DIFF_W;
+  localparam ERR_DIST_W = ERR_DSQ_W + 1;
 
   input wire clk;
   input wire [BNQ_FMT_W-1:0] err_fmt_s0;
@@ -28,6 +34,9 @@ module bnq_adapt_err (
   input wire [ERR_RADIUS_W-1:0] err_cma_r_s0;
   input wire [3:0] err_dec_shift_s0;
   input wire [2*BNQ_MIMO_W-1:0] err_y_s0;  // I in the low half
+  input wire [2*BNQ_SYM_W-1:0] err_d_s0;  // decision in the MIMO frame
+  input wire err_dd_s6;  // decision-directed error for this slot
+  output wire [ERR_DIST_W-1:0] err_dist_s3;  // |d - y|^2, squares of 13-bit values never set the top bit
   output wire [2*BNQ_ERR_W-1:0] err_e_s6;
   output wire [1:0] err_clip_s6;
 
@@ -182,6 +191,41 @@ module bnq_adapt_err (
     err_shift_s6 <= err_shift_s5;
   end
 
+  // DECISION-DIRECTED DIFFERENCE AND DISTANCE
+  wire signed [ BNQ_SYM_W-1:0] err_dr_s0;
+  wire signed [ BNQ_SYM_W-1:0] err_di_s0;
+  reg signed  [ERR_DIFF_W-1:0] err_ddr_q   [1:6];
+  reg signed  [ERR_DIFF_W-1:0] err_ddi_q   [1:6];
+  reg signed  [ ERR_DSQ_W-1:0] err_dsqr_s2;
+  reg signed  [ ERR_DSQ_W-1:0] err_dsqi_s2;
+  reg         [ERR_DIST_W-1:0] err_dist_q;
+  integer                      dd_stage;
+
+  assign err_dr_s0 = err_d_s0[BNQ_SYM_W-1:0];
+  assign err_di_s0 = err_d_s0[2*BNQ_SYM_W-1:BNQ_SYM_W];
+
+  always @(posedge clk) begin
+    err_ddr_q[1] <= $signed(
+        {err_dr_s0[BNQ_SYM_W-1], err_dr_s0}
+    ) - $signed(
+        {err_yr_s0[BNQ_MIMO_W-1], err_yr_s0}
+    );
+    err_ddi_q[1] <= $signed(
+        {err_di_s0[BNQ_SYM_W-1], err_di_s0}
+    ) - $signed(
+        {err_yi_s0[BNQ_MIMO_W-1], err_yi_s0}
+    );
+    for (dd_stage = 2; dd_stage <= 6; dd_stage = dd_stage + 1) begin
+      err_ddr_q[dd_stage] <= err_ddr_q[dd_stage-1];
+      err_ddi_q[dd_stage] <= err_ddi_q[dd_stage-1];
+    end
+    err_dsqr_s2 <= err_ddr_q[1] * err_ddr_q[1];
+    err_dsqi_s2 <= err_ddi_q[1] * err_ddi_q[1];
+    err_dist_q  <= {1'b0, err_dsqr_s2} + {1'b0, err_dsqi_s2};
+  end
+
+  assign err_dist_s3 = err_dist_q;
+
   // SHIFT AND SATURATE
   localparam signed [ERR_PROD_W-1:0] ERR_MAX = (1 <<< (BNQ_ERR_W - 1)) - 1;
   localparam signed [ERR_PROD_W-1:0] ERR_MIN = -(1 <<< (BNQ_ERR_W - 1));
@@ -191,11 +235,23 @@ module bnq_adapt_err (
   assign err_sr = err_pr_s6 >>> err_shift_s6;
   assign err_si = err_pi_s6 >>> err_shift_s6;
 
-  assign err_e_s6[BNQ_ERR_W-1:0] = (err_sr > ERR_MAX) ? ERR_MAX[BNQ_ERR_W-1:0]
+  wire [BNQ_ERR_W-1:0] err_blind_r;
+  wire [BNQ_ERR_W-1:0] err_blind_i;
+  wire [BNQ_ERR_W-1:0] err_dd_r;
+  wire [BNQ_ERR_W-1:0] err_dd_i;
+
+  assign err_blind_r = (err_sr > ERR_MAX) ? ERR_MAX[BNQ_ERR_W-1:0]
       : (err_sr < ERR_MIN) ? ERR_MIN[BNQ_ERR_W-1:0] : err_sr[BNQ_ERR_W-1:0];
-  assign err_e_s6[2*BNQ_ERR_W-1:BNQ_ERR_W] = (err_si > ERR_MAX) ? ERR_MAX[BNQ_ERR_W-1:0]
+  assign err_blind_i = (err_si > ERR_MAX) ? ERR_MAX[BNQ_ERR_W-1:0]
       : (err_si < ERR_MIN) ? ERR_MIN[BNQ_ERR_W-1:0] : err_si[BNQ_ERR_W-1:0];
-  assign err_clip_s6[0] = (err_sr > ERR_MAX) || (err_sr < ERR_MIN);
-  assign err_clip_s6[1] = (err_si > ERR_MAX) || (err_si < ERR_MIN);
+
+  // A difference of two 12-bit values always fits the 16-bit error, so sat16 never clips here.
+  assign err_dd_r = {{(BNQ_ERR_W - ERR_DIFF_W) {err_ddr_q[6][ERR_DIFF_W-1]}}, err_ddr_q[6]};
+  assign err_dd_i = {{(BNQ_ERR_W - ERR_DIFF_W) {err_ddi_q[6][ERR_DIFF_W-1]}}, err_ddi_q[6]};
+
+  assign err_e_s6[BNQ_ERR_W-1:0] = err_dd_s6 ? err_dd_r : err_blind_r;
+  assign err_e_s6[2*BNQ_ERR_W-1:BNQ_ERR_W] = err_dd_s6 ? err_dd_i : err_blind_i;
+  assign err_clip_s6[0] = !err_dd_s6 && ((err_sr > ERR_MAX) || (err_sr < ERR_MIN));
+  assign err_clip_s6[1] = !err_dd_s6 && ((err_si > ERR_MAX) || (err_si < ERR_MIN));
 
 endmodule

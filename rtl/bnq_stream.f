@@ -9,6 +9,9 @@ rtl/bnq_agc.v
 rtl/bnq_mimo_lane.v
 rtl/bnq_mimo.v
 rtl/bnq_adapt_err.v
+rtl/bnq_adapt_sing.v
+rtl/bnq_adapt_queue.v
+rtl/bnq_adapt_switch.v
 rtl/bnq_adapt.v
 rtl/bnq_cpr_angle.v
 rtl/bnq_cpr_nco.v

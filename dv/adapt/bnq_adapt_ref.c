@@ -5,7 +5,8 @@
 
 /* The equalizer and its adaptation from the reference model, fed slot by slot. Carrier recovery is
    left out, so adaptation runs right after the MIMO stage on the same slot, which is the order the
-   block schedule assumes. */
+   block schedule assumes. The DD reference of a slot stands in for carrier recovery: it is the
+   decision of the model's own lane-0 output, with no phase rotation. */
 #define REF_CFGS 256
 
 typedef struct {
@@ -15,6 +16,7 @@ typedef struct {
   bnq_cfg *cur[2];
   long lstart;
   long next_out;
+  int dd_switches;
 } adapt_ref_t;
 
 void *bnq_adapt_ref_new(void) {
@@ -43,7 +45,11 @@ static void pump(adapt_ref_t *r) {
   bnq_eng *e = &r->eng;
   while (bnq_mimo_step(e)) {
     bnq_slot *s = bnq_eng_slot(e, e->p_mimo - 1);
+    for (int p = 0; p < 2; p++)
+      for (int q = 0; q < 2; q++) s->fb[p][q] = bnq_slice(s->y[0][p][q], s->cfg->dec_shift, s->cfg->fmt);
+    int was_dd = e->dd_mode;
     bnq_adapt_slot(e, s);
+    if (e->dd_mode && !was_dd) r->dd_switches++;
     e->p_cpr2 = e->p_mimo;
   }
 }
@@ -73,16 +79,26 @@ void bnq_adapt_ref_close(void *h) {
   pump(r);
 }
 
-/* Next finished slot: y[lane][pol][comp] and its MIMO, ERR and LOOP saturation counts. */
-int bnq_adapt_ref_get(void *h, int *y, int *sat) {
+/* Next finished slot: y[lane][pol][comp], its DD reference fb[pol][comp] and its MIMO, ERR and LOOP
+   saturation counts. */
+int bnq_adapt_ref_get(void *h, int *y, int *fb, int *sat) {
   adapt_ref_t *r = h;
   bnq_eng *e = &r->eng;
   if (r->next_out >= e->p_mimo) return 0;
   bnq_slot *s = bnq_eng_slot(e, r->next_out++);
   memset(y, 0, sizeof(int) * 16);
   memcpy(y, s->y, sizeof(int) * 4 * s->cfg->S);
+  memcpy(fb, s->fb, sizeof(int) * 4);
   sat[0] = s->sat[SP_MIMO];
   sat[1] = s->sat[SP_ERR];
   sat[2] = s->sat[SP_LOOP];
   return 1;
+}
+
+/* DD mode, the number of singularity rebuilds and the number of switches to DD so far. */
+void bnq_adapt_ref_state(void *h, int *state) {
+  adapt_ref_t *r = h;
+  state[0] = r->eng.dd_mode;
+  state[1] = (int)r->eng.sing_cnt;
+  state[2] = r->dd_switches;
 }

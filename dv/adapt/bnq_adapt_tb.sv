@@ -25,15 +25,24 @@ module bnq_adapt_tb;
   import "DPI-C" function int bnq_adapt_ref_get(
     input chandle h,
     output int y[16],
+    output int fb[4],
     output int sat[3]
   );
+  import "DPI-C" function void bnq_adapt_ref_state(
+    input chandle h,
+    output int state[3]
+  );
 
-  localparam int WatchdogCycles = 400000;
+  localparam int WatchdogCycles = 1000000;
   localparam int MaxReports = 20;
-  localparam int Epochs = 7;
+  localparam int Epochs = 13;
+  localparam int FirstDd = 7;  // epochs from here on exercise DD and the singularity rebuild
+  localparam int SingEpoch = 11;
+  localparam int FrozenDd = 12;
   localparam int QpskAmp = 128;  // |y|^2 = CMA_R = 32768 at unit gain
   localparam int QamUnit = 64;  // 16QAM unit for DEC_SHIFT 6
   localparam int QamCmaR = 54067;  // E|s|^4 / E|s|^2 of 16QAM at that unit
+  localparam int Qam64Unit = 32;  // 64QAM unit for DEC_SHIFT 5
   localparam int EarlySlots = 96;
   localparam int LateSlots = 600;
 
@@ -56,6 +65,9 @@ module bnq_adapt_tb;
   logic [BNQ_SAT_CNT_W-1:0] mimo_sat;
   logic adapt_dd;
   logic adapt_sing;
+  logic cpr_fb_valid;
+  logic [BNQ_TAG_W-1:0] cpr_fb_tag;
+  logic [BNQ_FB_W-1:0] cpr_fb_ref;
   logic [BNQ_SAT_CNT_W-1:0] adapt_sat_err;
   logic [BNQ_SAT_CNT_W-1:0] adapt_sat_loop;
 
@@ -89,9 +101,9 @@ module bnq_adapt_tb;
       .mimo_valid    (mimo_valid),
       .mimo_tag      (mimo_tag),
       .mimo_data     (mimo_data),
-      .cpr_fb_valid  (1'b0),
-      .cpr_fb_tag    ({BNQ_TAG_W{1'b0}}),
-      .cpr_fb_ref    ({BNQ_FB_W{1'b0}}),
+      .cpr_fb_valid  (cpr_fb_valid),
+      .cpr_fb_tag    (cpr_fb_tag),
+      .cpr_fb_ref    (cpr_fb_ref),
       .adapt_taps    (adapt_taps),
       .adapt_dd      (adapt_dd),
       .adapt_sing    (adapt_sing),
@@ -113,6 +125,10 @@ module bnq_adapt_tb;
   longint sat_err_got;
   longint sat_loop_want;
   longint sat_loop_got;
+  int sing_got;
+  int dd_rises;
+  logic dd_seen;
+  int fb_delay;
 
   initial begin
     clk = 1'b0;
@@ -144,10 +160,37 @@ module bnq_adapt_tb;
   // Slots whose error used RDE, to show that both QAM epochs switch inside the epoch.
   int rde_slots[Epochs];
 
+  // DECISION FEEDBACK
+  // Every output slot, pads included, returns its reference a fixed delay later, as carrier recovery
+  // does. The reference values come from the model.
+  longint fb_due[$];
+  logic [BNQ_TAG_W-1:0] fb_tag_line[$];
+  logic [BNQ_FB_W-1:0] fb_ref_line[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cpr_fb_valid <= 1'b0;
+      cpr_fb_tag   <= '0;
+      cpr_fb_ref   <= '0;
+    end else if (fb_due.size() > 0 && fb_due[0] <= cycle) begin
+      void'(fb_due.pop_front());
+      cpr_fb_valid <= 1'b1;
+      cpr_fb_tag   <= fb_tag_line.pop_front();
+      cpr_fb_ref   <= fb_ref_line.pop_front();
+    end else begin
+      cpr_fb_valid <= 1'b0;
+      cpr_fb_tag   <= $urandom();
+      cpr_fb_ref   <= $urandom();
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
       sat_err_got += adapt_sat_err;
       sat_loop_got += adapt_sat_loop;
+      if (adapt_sing) sing_got++;
+      if (adapt_dd && !dd_seen) dd_rises++;
+      dd_seen <= adapt_dd;
     end
     if (rst_n && mimo_valid) begin
       if (slots_out >= slot_pad.size()) begin
@@ -155,17 +198,26 @@ module bnq_adapt_tb;
       end else if (slot_pad[slots_out]) begin
         if (mimo_data !== '0) fail($sformatf("pad %0d: data is not zero", slots_out));
         if (mimo_sat != 0) fail($sformatf("pad %0d: clipped values reported", slots_out));
+        fb_due.push_back(cycle + fb_delay);
+        fb_tag_line.push_back(mimo_tag);
+        fb_ref_line.push_back('0);
       end else begin
         automatic int y[16];
+        automatic int fb[4];
         automatic int sat[3];
         automatic int ep = slot_epoch_idx[slots_out];
-        if (bnq_adapt_ref_get(ref_h, y, sat) == 0) begin
+        if (bnq_adapt_ref_get(ref_h, y, fb, sat) == 0) begin
           fail($sformatf("slot %0d: the reference has no slot ready", slots_out));
         end else begin
           automatic logic [BNQ_SYM_DATA_W-1:0] want = '0;
+          automatic logic [BNQ_FB_W-1:0] ref_bits;
           automatic int yr;
           automatic int yi;
           automatic int pos;
+          for (int i = 0; i < 4; i++) ref_bits[i*BNQ_SYM_W+:BNQ_SYM_W] = fb[i][BNQ_SYM_W-1:0];
+          fb_due.push_back(cycle + fb_delay);
+          fb_tag_line.push_back(mimo_tag);
+          fb_ref_line.push_back(ref_bits);
           for (int i = 0; i < 4 * slot_s[slots_out]; i++)
           want[i*BNQ_MIMO_W+:BNQ_MIMO_W] = y[i][BNQ_MIMO_W-1:0];
           if (mimo_data !== want)
@@ -199,6 +251,8 @@ module bnq_adapt_tb;
   end
 
   // STIMULUS
+  int model_dd[Epochs];
+  int model_sing[Epochs];
   int epoch;
   int seg_id;
   int rate;
@@ -224,9 +278,9 @@ module bnq_adapt_tb;
   endfunction
 
   function automatic int level(input int fmt_code);
-    int unit = (fmt_code == 0) ? QpskAmp : QamUnit;
-    if (fmt_code == 0) return $urandom_range(1, 0) ? unit : -unit;
-    return (2 * int'($urandom_range(3, 0)) - 3) * unit;
+    if (fmt_code == 0) return $urandom_range(1, 0) ? QpskAmp : -QpskAmp;
+    if (fmt_code == 1) return (2 * int'($urandom_range(3, 0)) - 3) * QamUnit;
+    return (2 * int'($urandom_range(7, 0)) - 7) * Qam64Unit;
   endfunction
 
   task automatic idle(input int cycles);
@@ -330,24 +384,54 @@ module bnq_adapt_tb;
       cfg[BNQ_CFG_CMA_R+:24] = 24'(QamCmaR);
       cfg[BNQ_CFG_CMA_BLOCKS+:4] = restart ? 4'd1 : 4'd4;
     end
+    // DD epochs run blocks of 128 or 256 slots and switch after a few quiet blocks. QAM starts on RDE
+    // at once. The last one is frozen, so it must never switch.
+    if (idx >= FirstDd && idx != SingEpoch) begin
+      cfg[BNQ_CFG_ADAPT_BLK+:3] = 3'($urandom_range(3, 2));
+      cfg[BNQ_CFG_MU_DD+:5] = 5'($urandom_range(3, 1));
+      cfg[BNQ_CFG_MU_CMA+:5] =
+          5'($urandom_range(2, 0) + 2 * fmt_code);  // blind errors grow as DEC_SHIFT falls
+      cfg[BNQ_CFG_DD_EN] = 1'b1;
+      cfg[BNQ_CFG_DD_HOLD+:4] = 4'($urandom_range(3, 1));
+      cfg[BNQ_CFG_DD_THR+:16] = 16'(fmt_code == 0 ? 3000 : fmt_code == 1 ? 1200 : 2500);
+      cfg[BNQ_CFG_CMA_BLOCKS+:4] = 4'd0;
+      cfg[BNQ_CFG_ADAPT_EN] = (idx != FrozenDd);
+      if (fmt_code == 2) begin
+        cfg[BNQ_CFG_DEC_SHIFT+:4] = 4'd5;
+        cfg[BNQ_CFG_CMA_R+:24] = 24'd44032;  // E|s|^4 / E|s|^2 of 64QAM at that unit
+      end
+    end
+    // The singularity epoch starts with both outputs on the X tributary and takes tiny steps, so the
+    // first block end finds the lock and rebuilds the Y taps.
+    if (idx == SingEpoch) begin
+      cfg[BNQ_CFG_MU_CMA+:5] = 5'd20;
+      cfg[BNQ_CFG_SING_EN] = 1'b1;
+      cfg[BNQ_CFG_SING_THR+:4] = 4'd14;
+    end
     return cfg;
   endfunction
 
   task automatic run();
     for (int idx = 0; idx < Epochs; idx++) begin
       logic [BNQ_CFG_W-1:0] cfg;
-      bit restart = (idx == 0) || (idx == 2) || (idx == 4) || (idx == 6);
-      bit ends_stream = (idx == 1) || (idx == 3);
+      bit restart = (idx == 0) || (idx == 2) || (idx == 4) || (idx == 6) || (idx >= FirstDd && idx != 9);
+      bit ends_stream = (idx == 1) || (idx == 3) || (idx == SingEpoch - 1);
       int slots;
       int s;
       bit new_seg = 1'b1;
       bit estart = 1'b1;
       epoch ^= 1;
       while (outstanding[epoch] != 0) idle(1);
+      // Slots of a DD epoch still waiting for their decision are dropped when an epoch without DD.EN
+      // starts, which the model does not do. The DD epoch before this one ends its stream, so every
+      // decision can come back before the change.
+      if (idx == SingEpoch) while (slots_out < slot_pad.size() || fb_due.size() > 0) idle(1);
       rate = (idx == 0) ? 0 : $urandom_range(2, 0);
-      fmt = (idx == 4 || idx == 5) ? 1 : 0;
+      fmt = (idx == 4 || idx == 5 || idx == 8 || idx == 9) ? 1 : (idx == 10) ? 2 : 0;
       s = 4 >> rate;
       cur_epoch_idx = idx;
+      $display("cycle %0d: epoch %0d starts, %0d slots out of %0d", cycle, idx, slots_out,
+               slot_pad.size());
       cfg = epoch_cfg(idx, rate, fmt, restart);
       if (idx == 2) begin
         for (int i = 0; i < 120; i++) taps_reg[i] = 0;
@@ -357,7 +441,7 @@ module bnq_adapt_tb;
         taps_reg[(2*15+7)*2+1] = -200;
       end
       // The last epoch starts from oversized taps with the largest step, so every clip and clamp is used.
-      if (idx == Epochs - 1) begin
+      if (idx == 6) begin
         taps_reg[(0*15+7)*2] = 2000;
         taps_reg[(1*15+7)*2] = 1500;
         taps_reg[(2*15+7)*2] = -1500;
@@ -365,15 +449,32 @@ module bnq_adapt_tb;
         cfg[BNQ_CFG_MU_CMA+:5] = 5'd0;
         cfg[BNQ_CFG_ADAPT_BLK+:3] = 3'd2;
       end
+      if (idx >= FirstDd) begin
+        for (int i = 0; i < 120; i++) taps_reg[i] = 0;
+        taps_reg[(0*15+7)*2] = 1024;
+        taps_reg[(3*15+7)*2] = 1024;
+      end
+      // X taps near -2048 make the rebuilt Y taps clamp.
+      if (idx == SingEpoch) begin
+        for (int i = 0; i < 120; i++) taps_reg[i] = 0;
+        taps_reg[(0*15+7)*2]   = 700;
+        taps_reg[(0*15+7)*2+1] = -2048;
+        taps_reg[(1*15+7)*2]   = -2048;
+        taps_reg[(1*15+6)*2+1] = 300;
+        taps_reg[(2*15+7)*2]   = 700;
+        taps_reg[(2*15+7)*2+1] = -2048;
+        taps_reg[(3*15+7)*2]   = -2048;
+        taps_reg[(3*15+6)*2+1] = 300;
+      end
       csr_taps = pack_taps(taps_reg);
       if (epoch) csr_cfg1 = cfg;
       else csr_cfg0 = cfg;
       bnq_adapt_ref_cfg(ref_h, epoch, cfg, taps_reg);
-      theta = 0.15 + 0.1 * idx;
-      phase = 0.3 * idx;
+      theta = (idx >= FirstDd) ? 0.05 * (idx - FirstDd + 1) : 0.15 + 0.1 * idx;
+      phase = (idx >= FirstDd) ? 0.0 : 0.3 * idx;  // the stand-in DD reference has no phase recovery
       slots = (idx == 0) ? 3968 : (idx == 2) ? 4000 : 1200 + $urandom_range(800, 0);
       epoch_len[idx] = slots;
-      epoch_measured[idx] = (fmt == 0) && cfg[BNQ_CFG_ADAPT_EN] && restart && (idx != Epochs - 1);
+      epoch_measured[idx] = (fmt == 0) && cfg[BNQ_CFG_ADAPT_EN] && restart && (idx < 6);
       seg_id++;
       for (int j = 0; j < slots; j++) begin
         logic [BNQ_TAG_W-1:0] tag = '0;
@@ -386,6 +487,13 @@ module bnq_adapt_tb;
         send_data(s, tag, new_seg, estart);
         new_seg = 1'b0;
         estart  = 1'b0;
+      end
+      // The model runs a few slots behind, which is close enough to tell whether DD started.
+      if (idx >= FirstDd) begin
+        automatic int state[3];
+        bnq_adapt_ref_state(ref_h, state);
+        model_dd[idx]   = state[0];
+        model_sing[idx] = state[1];
       end
       if (ends_stream) begin
         bnq_adapt_ref_close(ref_h);
@@ -421,6 +529,7 @@ module bnq_adapt_tb;
   // MAIN
   initial begin
     cycle = 0;
+    dd_seen = 1'b0;
     rst_n = 1'b0;
     in_valid = 1'b0;
     in_tag = '0;
@@ -437,14 +546,36 @@ module bnq_adapt_tb;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
+    fb_delay = $urandom_range(70, 20);
+    $display("decision feedback %0d cycles after the MIMO output", fb_delay);
     run();
-    while (slots_out < slot_pad.size()) @(posedge clk);
+    while (slots_out < slot_pad.size() || fb_due.size() > 0) @(posedge clk);
     repeat (40) @(posedge clk);
     if (sat_err_got != sat_err_want)
       fail($sformatf("%0d clipped error values, expected %0d", sat_err_got, sat_err_want));
     if (sat_loop_got != sat_loop_want)
       fail($sformatf("%0d clamped tap values, expected %0d", sat_loop_got, sat_loop_want));
-    if (adapt_dd !== 1'b0 || adapt_sing !== 1'b0) fail("DD or singularity flag raised");
+    begin
+      automatic int state[3];
+      bnq_adapt_ref_state(ref_h, state);
+      $display(
+          "DD mode %0d (model %0d), %0d switches to DD (model %0d), %0d singularity rebuilds (model %0d)",
+          adapt_dd, state[0], dd_rises, state[2], sing_got, state[1]);
+      if (adapt_dd !== state[0][0]) fail("DD mode differs from the model");
+      if (dd_rises != state[2]) fail("number of switches to DD differs from the model");
+      if (sing_got != state[1]) fail("singularity rebuild count differs from the model");
+    end
+    // The stimulus must reach the new paths: DD in every adapting DD epoch, none in the frozen one,
+    // and a rebuild in the singularity epoch.
+    for (int idx = FirstDd; idx < Epochs; idx++) begin
+      $display("epoch %0d: model DD mode %0d, rebuilds so far %0d", idx, model_dd[idx],
+               model_sing[idx]);
+      if (idx != SingEpoch && idx != FrozenDd && model_dd[idx] == 0)
+        fail($sformatf("epoch %0d: the stimulus never reached DD", idx));
+    end
+    if (model_dd[FrozenDd] != 0) fail("the frozen epoch switched to DD");
+    if (model_sing[SingEpoch] == model_sing[SingEpoch-1])
+      fail("no singularity rebuild in its epoch");
     for (int idx = 0; idx < Epochs; idx++) begin
       if (epoch_measured[idx]) begin
         automatic real early = real'(dist_sum[idx][0]) / dist_n[idx][0];
@@ -458,10 +589,11 @@ module bnq_adapt_tb;
     end
     for (int idx = 0; idx < Epochs; idx++) begin
       automatic bit qam = (idx == 4 || idx == 5);
+      automatic bit qpsk = (idx < 4 || idx == 6 || idx == 7 || idx > 10);
       $display("epoch %0d: %0d of %0d slots with RDE", idx, rde_slots[idx], epoch_len[idx]);
       if (qam && !(rde_slots[idx] > 0 && rde_slots[idx] < epoch_len[idx]))
         fail($sformatf("epoch %0d: no switch from CMA to RDE inside the epoch", idx));
-      if (!qam && rde_slots[idx] != 0) fail($sformatf("epoch %0d: RDE in a QPSK epoch", idx));
+      if (qpsk && rde_slots[idx] != 0) fail($sformatf("epoch %0d: RDE in a QPSK epoch", idx));
     end
     $display("slots %0d, symbols %0d, clipped MIMO %0d, ERR %0d, LOOP %0d", slots_out,
              symbols_checked, sat_mimo_want, sat_err_want, sat_loop_want);

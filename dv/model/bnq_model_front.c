@@ -255,7 +255,7 @@ static int64_t ring_radius(int64_t r, const bnq_cfg *c) {
   return best;
 }
 
-static void sing_rebuild(bnq_eng *e, const bnq_cfg *c) {
+static void sing_rebuild(bnq_eng *e, const bnq_cfg *c, int *loop) {
   int h[4][15][2];
   for (int f = 0; f < 4; f++)
     for (int k = 0; k < 15; k++)
@@ -277,12 +277,13 @@ static void sing_rebuild(bnq_eng *e, const bnq_cfg *c) {
   int64_t lhs = 16 * (cr * cr + ci * ci);
   int64_t rhs = (int64_t)c->sing_thr * px * py;
   if (lhs < rhs) return;
+  /* negating a tap of -2048 leaves the accumulator range, so it clamps like an update */
   for (int k = 0; k < 15; k++) {
     if (!tap_used(c, k)) continue;
-    e->acc_cur[2][k][0] = -h[1][14 - k][0] * 65536;
+    e->acc_cur[2][k][0] = (int)bnq_clamp(-(int64_t)h[1][14 - k][0] * 65536, -(1 << 27), (1 << 27) - 1, loop);
     e->acc_cur[2][k][1] = h[1][14 - k][1] * 65536;
     e->acc_cur[3][k][0] = h[0][14 - k][0] * 65536;
-    e->acc_cur[3][k][1] = -h[0][14 - k][1] * 65536;
+    e->acc_cur[3][k][1] = (int)bnq_clamp(-(int64_t)h[0][14 - k][1] * 65536, -(1 << 27), (1 << 27) - 1, loop);
   }
   e->sing_cnt++;
   e->ev_sing = 1;
@@ -302,12 +303,14 @@ void bnq_adapt_slot(bnq_eng *e, bnq_slot *s) {
 
   /* lane-0 error, QAM acquires with CMA before RDE */
   int rde = c->fmt != 0 && e->blocks >= 16 * c->cma_blocks;
+  /* DD applies only while the epoch has DD.EN, so a later epoch without it can run short blocks */
+  int dd = e->dd_mode && c->dd_en;
   int err[2][2];
   for (int q = 0; q < 2; q++) {
     int64_t yr = s->y[0][q][0], yi = s->y[0][q][1];
     int64_t dr = s->fb[q][0] - yr, di = s->fb[q][1] - yi;
     if (c->dd_en) e->dd_sum += dr * dr + di * di;
-    if (e->dd_mode) {
+    if (dd) {
       err[q][0] = (int)bnq_sat(dr, 16, &err_sat);
       err[q][1] = (int)bnq_sat(di, 16, &err_sat);
     } else {
@@ -336,7 +339,7 @@ void bnq_adapt_slot(bnq_eng *e, bnq_slot *s) {
   if ((g - s->lstart + 1) % blk == 0) {
     if (c->adapt_en) {
       if (e->blocks < BLOCKS_MAX) e->blocks++;
-      int mu = e->dd_mode ? c->mu_dd : c->mu_cma;
+      int mu = dd ? c->mu_dd : c->mu_cma;
       for (int f = 0; f < 4; f++)
         for (int k = 0; k < 15; k++) {
           if (!tap_used(c, k)) continue;
@@ -344,7 +347,7 @@ void bnq_adapt_slot(bnq_eng *e, bnq_slot *s) {
             e->acc_cur[f][k][q] =
                 (int)bnq_clamp(e->acc_cur[f][k][q] + (e->grad[f][k][q] >> mu), -(1 << 27), (1 << 27) - 1, &loop);
         }
-      if (c->sing_en) sing_rebuild(e, c);
+      if (c->sing_en) sing_rebuild(e, c, &loop);
       if (e->tap_qn < UPD_Q) {
         bnq_update *u = &e->tap_q[e->tap_qn++];
         u->lstart = s->lstart;
@@ -352,7 +355,8 @@ void bnq_adapt_slot(bnq_eng *e, bnq_slot *s) {
         memcpy(u->acc, e->acc_cur, sizeof(u->acc));
       }
     }
-    if (c->dd_en && !e->dd_mode) {
+    /* like every error, the switch metric counts only while ADAPT_EN is set */
+    if (c->dd_en && c->adapt_en && !e->dd_mode) {
       int64_t metric = e->dd_sum >> (c->adapt_blk + 5);
       e->dd_run = metric < c->dd_thr ? e->dd_run + 1 : 0;
       if (e->dd_run >= c->dd_hold) e->dd_mode = 1;

@@ -15,12 +15,19 @@ module bnq_adapt_chk (
     input logic          adapt_take_first,
     input logic          adapt_take_apply,
     input logic          adapt_fifo_re,
+    input logic [   6:0] adapt_fifo_raddr,
     input logic [   6:0] adapt_wr_ptr_q,
-    input logic [   6:0] adapt_rd_ptr_q,
-    input logic [   1:0] adapt_flush_q,
     input logic [   7:0] adapt_loop_debt_q,
     input logic          adapt_out_data,
-    input logic [   7:0] adapt_blocks_q
+    input logic [   7:0] adapt_blocks_q,
+    input logic          adapt_q_push,
+    input logic [   2:0] adapt_out_blk_cfg,
+    input logic          adapt_block_end,
+    input logic          adapt_sing_busy,
+    input logic          adapt_sing_done,
+    input logic          adapt_sing_en_s10,
+    input logic          adapt_hand_over,
+    input logic          adapt_cur_reset
 );
 
   localparam int TagEpoch = 1;
@@ -42,24 +49,15 @@ module bnq_adapt_chk (
   else $error("bnq_adapt: taps changed after a cycle without a take");
 
   // REGRESSOR FIFO
-  int occupancy;
+  // A slot reads its own entry, which must not have been written over by 128 later takes.
+  a_fifo_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n) adapt_fifo_re |-> adapt_wr_ptr_q != adapt_fifo_raddr)
+  else $error("bnq_adapt: regressor entry %0d overwritten before its read", adapt_fifo_raddr);
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) occupancy <= 0;
-    else occupancy <= occupancy + int'(adapt_take_data) - int'(adapt_fifo_re);
-  end
-
-  a_fifo_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) occupancy >= 0 && occupancy <= FifoDepth)
-  else $error("bnq_adapt: regressor FIFO holds %0d entries", occupancy);
-
-  a_fifo_read :
-  assert property (@(posedge clk) disable iff (!rst_n) adapt_fifo_re |-> occupancy > 0)
-  else $error("bnq_adapt: regressor read from an empty FIFO");
-
-  a_fifo_pointers :
-  assert property (@(posedge clk) disable iff (!rst_n) 7'(adapt_wr_ptr_q - adapt_rd_ptr_q) == 7'(occupancy))
-  else $error("bnq_adapt: FIFO pointers disagree with the occupancy");
+  // DD needs blocks of at least 128 slots to cover the decision delay.
+  a_dd_block :
+  assert property (@(posedge clk) disable iff (!rst_n) adapt_q_push |-> adapt_out_blk_cfg >= 3'd2)
+  else $error("bnq_adapt: DD.EN with blocks shorter than 128 slots");
 
   // UPDATE SCHEDULE
   // From the third block of an epoch with adaptation on, the update of the block before last must be
@@ -86,10 +84,6 @@ module bnq_adapt_chk (
   else $error("bnq_adapt: update applied away from a block start");
 
   // COUNTS AND BOUNDS
-  a_flush_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) adapt_flush_q <= 2'd2)
-  else $error("bnq_adapt: more than two epoch starts in flight");
-
   a_loop_debt :
   assert property (@(posedge clk) disable iff (!rst_n) adapt_loop_debt_q <= 8'(Reals))
   else $error("bnq_adapt: loop clamp count backlog %0d", adapt_loop_debt_q);
@@ -111,8 +105,23 @@ module bnq_adapt_chk (
   else
     $error("bnq_adapt: block count moved from %0d to %0d", $past(adapt_blocks_q), adapt_blocks_q);
 
-  a_not_built :
-  assert property (@(posedge clk) disable iff (!rst_n) !adapt_dd && !adapt_sing)
-  else $error("bnq_adapt: DD or singularity flag raised");
+  // SINGULARITY
+  // One check per block end, finished before the next one, and one pulse per rebuild.
+  a_sing_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      adapt_block_end && adapt_sing_en_s10 |-> !adapt_sing_busy || adapt_sing_done)
+  else $error("bnq_adapt: singularity check started while one runs");
+
+  a_sing_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) adapt_sing |=> !adapt_sing)
+  else $error("bnq_adapt: singularity pulse longer than one cycle");
+
+  a_sing_from_check :
+  assert property (@(posedge clk) disable iff (!rst_n) adapt_sing |-> adapt_sing_done)
+  else $error("bnq_adapt: singularity pulse without a finished check");
+
+  a_hand_over_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) adapt_hand_over |-> !adapt_cur_reset)
+  else $error("bnq_adapt: update handed over while the accumulators reload");
 
 endmodule

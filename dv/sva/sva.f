@@ -8,6 +8,8 @@ dv/sva/bnq_in_bind.sv
 dv/sva/bnq_out_bind.sv
 dv/sva/bnq_mimo_chk.sv
 dv/sva/bnq_adapt_chk.sv
+dv/sva/bnq_adapt_queue_chk.sv
+dv/sva/bnq_adapt_switch_chk.sv
 dv/sva/bnq_mimo_bind.sv
 dv/sva/bnq_adapt_bind.sv
 dv/sva/bnq_cpr_chk.sv

@@ -6,10 +6,6 @@ TOP_TESTS += tb_e2e_m4 tb_e2e_m2 tb_e2e_m1 tb_qam16 tb_qam64 tb_sustain tb_commi
 	tb_resets tb_drain tb_late tb_review_shadow tb_review_dp_reset tb_review_replace \
 	tb_review_streams tb_random_start tb_verilator
 
-# DD-LMS, the switch to DD and the singularity rebuild are not yet in the
-# adaptation RTL, and these two tests enable them.
-KNOWN_FAIL += tb_qam16 tb_qam64
-
 # QPSK END TO END
 tb_e2e_m4:
 	$(call sim_test,$@,$(TB_F),$(TB_C),bnq_tb,11,+TEST=e2e_m4,)

@@ -24,8 +24,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/bnq_mimo.v" -match "*'csr_cfg?'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bnq_adapt.v" -match "*'csr_cfg?'*"
 // Only lane 0 of each slot feeds the gradient.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bnq_adapt.v" -match "*'mimo_data'[191:48]*"
-// Decision-directed adaptation is not built yet, so the carrier-recovery reference is not read.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/bnq_adapt.v" -match "*'cpr_fb_*'*"
 
 // INPUT AND OUTPUT
 // Each unit receives both whole settings sets and reads only its own fields.
