@@ -383,7 +383,10 @@ Switch to DD
   ``DD.THR`` for ``DD.HOLD`` consecutive blocks, adaptation uses DD from the
   next block on, and ``STATUS.DD`` is set. It stays in DD until a ``RESTART``
   or a reset. The adaptation starts (CMA, block count 0) at either reset and at
-  a ``RESTART``. DD requires ``B >= 128``.
+  a ``RESTART``. Blocks with ``EQ.ADAPT_EN`` clear neither count toward the
+  switch nor break a run. A slot uses DD only while its own settings set has
+  ``DD.EN``, so an epoch without it returns to CMA or RDE while ``STATUS.DD``
+  stays set. DD requires ``B >= 128``.
 
 Polarization singularity
   With ``SING.EN`` set, at each block end the unit computes
@@ -393,7 +396,9 @@ Polarization singularity
   have locked to one tributary. The Y taps are then rebuilt as the orthogonal
   complement of the X taps, ``h_yx[k] = -conj(h_xy[14-k])`` and ``h_yy[k] =
   conj(h_xx[14-k])``, in place of that block's Y update, on the same schedule.
-  ``CNT_SING`` increments and ``ERR.SING`` is set.
+  ``CNT_SING`` increments and ``ERR.SING`` is set. The test uses the taps after
+  the block's update, and a negated tap of -2048 clamps to 2047 (its
+  accumulator to 2^27 - 1, counted as ``LOOP``).
 
 Carrier recovery
 ----------------
