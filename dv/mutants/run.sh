@@ -1,0 +1,49 @@
+#!/usr/bin/env bash
+# Applies each mutant row to its own copy of the tree and runs the row's test there, in parallel.
+# Usage: dv/mutants/run.sh [ID ...]. With MUTANT_UNITS set, only rows of those RTL files run.
+set -uo pipefail
+table=dv/mutants/mutants.tsv
+work=build/mutants
+mkdir -p "$work"
+
+one() {
+  local id=$1 file line kind old new test copy current
+  IFS=$'\t' read -r _ file line kind old new test < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
+  copy="$work/$id"
+  rm -rf "$copy"; mkdir -p "$copy"
+  cp -r rtl dv tools Makefile "$copy/"
+  current=$(sed -n "${line}p" "$copy/$file" | sed 's/^[[:space:]]*//')
+  if [ "$current" != "$old" ]; then echo "$id gone"; return; fi
+  python3 - "$copy/$file" "$line" "$new" <<'PY'
+import sys
+path, line, new = sys.argv[1], int(sys.argv[2]), sys.argv[3]
+lines = open(path).read().split("\n")
+indent = lines[line - 1][: len(lines[line - 1]) - len(lines[line - 1].lstrip())]
+lines[line - 1] = indent + new
+open(path, "w").write("\n".join(lines))
+PY
+  if ! (cd "$copy" && verilator --lint-only -Wno-fatal -Wno-lint -Wno-style -Irtl/include \
+        -f rtl/bnq_macros.f -f rtl/bnq_stream.f --top-module bnq_top >build.log 2>&1); then
+    echo "$id unbuilt"; return
+  fi
+  if make -C "$copy" --no-print-directory "$test" TEST_DIR=build/test >"$copy/run.log" 2>&1; then
+    echo "$id survived $test"
+  else
+    echo "$id killed $test"
+  fi
+}
+export -f one
+export table work
+
+ids=$(awk -F'\t' '$1 ~ /^[0-9]+$/ {print $1 "\t" $2}' "$table" | while IFS=$'\t' read -r id file; do
+  if [ -n "${MUTANT_UNITS:-}" ] && ! echo " $MUTANT_UNITS " | grep -q " $(basename "$file" .v) "; then continue; fi
+  if [ $# -gt 0 ] && ! printf '%s\n' "$@" | grep -qx "$id"; then continue; fi
+  echo "$id"
+done)
+results=$(printf '%s\n' $ids | xargs -r -P "$(nproc)" -I{} bash -c 'one {}' | sort -n)
+echo "$results"
+killed=$(grep -c ' killed ' <<<"$results")
+survived=$(grep -c ' survived ' <<<"$results")
+other=$(grep -Ec ' (gone|unbuilt)$' <<<"$results")
+echo "$killed killed, $survived survived, $other gone or not built"
+[ -n "$ids" ] && [ "$survived" -eq 0 ] && [ "$other" -eq 0 ]
