@@ -416,7 +416,7 @@ Frequency detector
   ``a_m = (angle(z_m) << 2) mod 2^16`` (the fourth power) and ``D_m`` is
   ``a_m - a_(m-1)`` taken as a 16-bit signed value. Pairs are summed over both
   polarizations into ``E`` for each frequency block of ``2^(CPR.FD_BLK + 5)``
-  data slots (32 to 8192, counted from the epoch's first slot). 16QAM and
+  data slots (32 to 4096, counted from the epoch's first slot). 16QAM and
   64QAM use the decision-aided detector instead: ``a_m = angle(z_m) -
   angle(d_m)``, with ``d_m`` the decision of symbol ``m`` after BPS, so that
   ``a_m`` follows the carrier phase that BPS removes. They require a block of
