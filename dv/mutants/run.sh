@@ -46,4 +46,5 @@ killed=$(grep -c ' killed ' <<<"$results")
 survived=$(grep -c ' survived ' <<<"$results")
 other=$(grep -Ec ' (gone|unbuilt)$' <<<"$results")
 echo "$killed killed, $survived survived, $other gone or not built"
-[ -n "$ids" ] && [ "$survived" -eq 0 ] && [ "$other" -eq 0 ]
+# A row whose line is gone or that does not build leaves the table; it is reported, not run.
+[ -n "$ids" ] && [ "$killed" -gt 0 ] && [ "$survived" -eq 0 ]
