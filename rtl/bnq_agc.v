@@ -69,7 +69,6 @@ module bnq_agc (
   wire agc_data_slot_s1 = agc_valid_s1 && agc_data_s1;
   wire agc_load_s1 = agc_data_slot_s1 && agc_estart_s1 && (agc_restart_s1 || !agc_loaded_q);
   wire agc_epoch_s1 = agc_data_slot_s1 && agc_estart_s1;
-  wire [BNQ_GAIN_W-1:0] agc_gain_s1 = agc_load_s1 ? agc_init_s1 : agc_gain_q;
 
   // BLOCK POSITION
   reg [AGC_CNT_W-1:0] agc_block_last_s1;
@@ -144,14 +143,39 @@ module bnq_agc (
   reg [AGC_OUT_DATA_W-1:0] agc_y_q;
   reg [AGC_VALUES-1:0] agc_clip_q;
 
+  // Both gains are multiplied and the product is chosen in the next stage, which keeps the
+  // load decision out of the multiplier path.
+  reg agc_load_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      agc_load_s2 <= 1'b0;
+    end else begin
+      agc_load_s2 <= agc_load_s1;
+    end
+  end
+
   generate
     for (value = 0; value < AGC_VALUES; value = value + 1) begin : g_value
-      reg signed  [AGC_PROD_W-1:0] agc_prod_s2;
+      reg signed  [AGC_PROD_W-1:0] agc_prod_gain_s2;
+      reg signed  [AGC_PROD_W-1:0] agc_prod_init_s2;
+      wire signed [AGC_PROD_W-1:0] agc_prod_s2;
       wire signed [ AGC_RND_W-1:0] agc_scaled_s2;
 
       always @(posedge clk) begin
-        agc_prod_s2 <= $signed(agc_x_s1[value*BNQ_IN_W+:BNQ_IN_W]) * $signed({1'b0, agc_gain_s1});
+        agc_prod_gain_s2 <= $signed(
+            agc_x_s1[value*BNQ_IN_W+:BNQ_IN_W]
+        ) * $signed(
+            {1'b0, agc_gain_q}
+        );
+        agc_prod_init_s2 <= $signed(
+            agc_x_s1[value*BNQ_IN_W+:BNQ_IN_W]
+        ) * $signed(
+            {1'b0, agc_init_s1}
+        );
       end
+
+      assign agc_prod_s2 = agc_load_s2 ? agc_prod_init_s2 : agc_prod_gain_s2;
 
       // ROUND AND SATURATE
       assign agc_scaled_s2 = agc_prod_s2[AGC_PROD_W-1:AGC_GAIN_FRAC] +
