@@ -52,22 +52,22 @@ module bnq_mlp (
   localparam [RL_W-1:0] RL_STREAM = 2'd3;
 
   // NETWORK STATE
-  reg  [RL_W-1:0] mlp_rl_state_q;
-  reg  [     5:0] mlp_rl_wait_q;
-  reg             mlp_rl_bank_q;  // bank of the network loaded or being loaded
-  reg  [     1:0] mlp_rl_rate_q;
-  reg             mlp_have_q;  // a network is loaded or being loaded
-  reg             mlp_loaded_q;
-  reg             mlp_req_q;
-  reg  [    50:0] mlp_shape_q;
-  reg  [     1:0] mlp_rate_q;
+  reg  [     RL_W-1:0] mlp_rl_state_q;
+  reg  [          5:0] mlp_rl_wait_q;
+  reg                  mlp_rl_bank_q;  // bank of the network loaded or being loaded
+  reg  [          1:0] mlp_rl_rate_q;
+  reg                  mlp_have_q;  // a network is loaded or being loaded
+  reg                  mlp_loaded_q;
+  reg                  mlp_req_q;
+  reg  [         50:0] mlp_shape_q;
+  reg  [          1:0] mlp_rate_q;
 
   // WINDOW
   wire [BNQ_CFG_W-1:0] mlp_in_cfg = cpr_tag[BNQ_TAG_EPOCH] ? csr_cfg1 : csr_cfg0;
-  wire [    15:0] mlp_qsat;
-  wire            mlp_emit;
-  wire [     7:0] mlp_emit_tag;
-  wire [  1151:0] mlp_window;
+  wire [         15:0] mlp_qsat;
+  wire                 mlp_emit;
+  wire [          7:0] mlp_emit_tag;
+  wire [       1151:0] mlp_window;
 
   bnq_mlp_window u_window (
       .clk         (clk),

@@ -133,7 +133,7 @@ module bnq_mon (
     end
   end
 
-  assign mon_sat_evt = mon_sat_evt_q;
+  assign mon_sat_evt  = mon_sat_evt_q;
   assign mon_slip_evt = mon_slip_evt_q;
 
   // READ MUX

@@ -25,7 +25,7 @@ module bnq_top (
     output wire         irq
 );
 
-`include "bnq_defs.vh"
+  `include "bnq_defs.vh"
 
   // RESETS
   wire rst_sync_n;
@@ -125,7 +125,7 @@ module bnq_top (
   wire mon_slip_evt;
 
   bnq_rst_sync u_rst_sync (
-      .clk      (clk),
+      .clk       (clk),
       .rst_n     (rst_n),
       .rst_sync_n(rst_sync_n)
   );
