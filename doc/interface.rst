@@ -177,6 +177,35 @@ The last beats of a stream leave on time after ``tlast`` whatever follows.
 Output ``m_axis_tlast`` is high on the output of an input beat whose ``tlast``
 was honoured.
 
+Latency table
+~~~~~~~~~~~~~
+
+L = 128 cycles covers the worst internal delay, mode 1 at full rate with a
+64-symbol BPS window. The budget is what every unit must meet in every mode,
+and the design column is the delay of the RTL as built, counted in its unit
+tests.
+
+=================================================  ==========  ==========
+Stage, mode 1                                      Budget      Design
+=================================================  ==========  ==========
+``bnq_in``: arrival to first slot, AGC             4           4
+cutter spread (last slot of the beat)              3           3
+``bnq_mimo``: look-ahead 3 slots, multiply tree    3 + 6       3 + 6
+``bnq_cpr``: NCO, look-ahead N/(2S) = 32, BPS,     52          18 + 32
+unwrap, final rotation and decision
+``bnq_mlp``: look-ahead 4, quantization, layers    52          47
+padded to the worst legal shape, delay of the
+linear symbol
+``bnq_out``: add, requantize, pack                 4           4
+total                                              124         117
+=================================================  ==========  ==========
+
+In mode 4 the look-ahead is 1 + 8 + 1 slots, which leaves room for the backlog
+of up to 29 slots that the windows carry after a change from mode 1 at full
+rate. ``bnq_cpr`` also releases the tail of a segment as soon as a slot of the
+next segment or a pad arrives, which shortens that backlog.
+
+
 Arithmetic conventions
 ----------------------
 
