@@ -197,6 +197,18 @@ module bnq_mlp_array (
         endcase
       end
 
+      // The copy changes only with a reload, so it is registered to keep the rate decode off
+      // the multiply and chain path.
+      reg [1:0] mlp_copy_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          mlp_copy_q <= 2'd0;
+        end else begin
+          mlp_copy_q <= mlp_copy;
+        end
+      end
+
       wire mlp_hit = mlp_tile_word && (mlp_local[6:1] == mlp_load_addr);
       wire mlp_slot = mlp_local[0];
       wire [1:0] mlp_position = mlp_slot ? mlp_step_position[1][1:0] : mlp_step_position[0][1:0];
@@ -207,7 +219,7 @@ module bnq_mlp_array (
       ) u_tile (
           .clk              (clk),
           .rst_n            (rst_n),
-          .mlp_copy         (mlp_copy),
+          .mlp_copy         (mlp_copy_q),
           .mlp_bus          (mlp_bus),
           .mlp_chain_in     (mlp_link[tile*LINK_W+:LINK_W]),
           .mlp_chain_out    (mlp_link[(tile+1)*LINK_W+:LINK_W]),

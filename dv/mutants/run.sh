@@ -13,7 +13,11 @@ one() {
   rm -rf "$copy"; mkdir -p "$copy"
   cp -r rtl dv tools Makefile "$copy/"
   current=$(sed -n "${line}p" "$copy/$file" | sed 's/^[[:space:]]*//')
-  if [ "$current" != "$old" ]; then echo "$id gone"; return; fi
+  if [ "$current" != "$old" ]; then
+    # A line that only moved is found again by its text when that text is unique.
+    line=$(sed 's/^[[:space:]]*//' "$copy/$file" | grep -nxF -- "$old" | cut -d: -f1)
+    if [ "$(wc -w <<<"$line")" -ne 1 ]; then echo "$id gone"; return; fi
+  fi
   python3 - "$copy/$file" "$line" "$new" <<'PY'
 import sys
 path, line, new = sys.argv[1], int(sys.argv[2]), sys.argv[3]
