@@ -22,3 +22,5 @@ dv/sva/bnq_mlp_chk.sv
 dv/sva/bnq_wmem_chk.sv
 dv/sva/bnq_mlp_bind.sv
 dv/sva/bnq_wmem_bind.sv
+dv/sva/bnq_formal_twins_chk.sv
+dv/sva/bnq_formal_twins_bind.sv

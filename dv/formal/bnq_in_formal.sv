@@ -1,0 +1,144 @@
+module bnq_in_formal (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         s_axis_tuser,
+    input logic [179:0] csr_cfg0,
+    input logic [179:0] csr_cfg1,
+    input logic         csr_epoch,
+    input logic [ 15:0] out_time,
+    input logic         in_land,
+    input logic         in_beat,
+    input logic         in_overrun,
+    input logic         in_stamp_valid,
+    input logic [ 15:0] in_stamp,
+    input logic         in_cut_valid_q
+);
+
+  localparam int Ids = 16;
+  localparam int Behind = 7;  // ids checked before a stamp
+  localparam int StampLimit = 3;  // cycles between stamps while a beat waits
+
+  // RESET AT THE START
+  logic live_q = 1'b0;
+
+  always_ff @(posedge clk) live_q <= 1'b1;
+
+  always_comb assume (rst_n == live_q);
+
+  // ENVIRONMENT
+  // The arrival stamp is the arrival count, so a stamp names its beat. Both
+  // settings sets hold still, and the epoch flips only at a landing.
+  logic [3:0] next_id_q;
+  logic epoch_q;
+  logic [179:0] cfg0_q;
+  logic [179:0] cfg1_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_id_q <= 4'd0;
+      epoch_q   <= 1'b0;
+    end else begin
+      if (in_beat) next_id_q <= next_id_q + 4'd1;
+      epoch_q <= epoch_q ^ in_land;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    cfg0_q <= csr_cfg0;
+    cfg1_q <= csr_cfg1;
+  end
+
+  always_comb begin
+    if (live_q) begin
+      assume (out_time == {12'd0, next_id_q});
+      assume (csr_epoch == epoch_q);
+    end
+    if (live_q && rst_n) begin
+      assume (csr_cfg0 == cfg0_q);
+      assume (csr_cfg1 == cfg1_q);
+    end
+  end
+
+  // REFERENCE BUFFER
+  // Beats kept and not yet stamped, by id. A full buffer always holds the
+  // last kept beat in the waiting place, so a frame start that overruns
+  // drops that beat.
+  logic [Ids-1:0] open_q;
+  logic [3:0] last_q;
+  logic [2:0] stall_q;  // cycles without a stamp while a kept beat waits
+
+  wire [3:0] stamp_id = in_stamp[3:0];
+  wire keep = in_beat && (!in_overrun || s_axis_tuser);
+  wire replace = in_beat && in_overrun && s_axis_tuser;
+
+  logic [Ids-1:0] open_next;
+
+  always_comb begin
+    open_next = open_q;
+    if (in_stamp_valid) open_next[stamp_id] = 1'b0;
+    if (replace) open_next[last_q] = 1'b0;
+    if (keep) open_next[next_id_q] = 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q  <= {Ids{1'b0}};
+      last_q  <= 4'd0;
+      stall_q <= 3'd0;
+    end else begin
+      open_q <= open_next;
+      if (keep) last_q <= next_id_q;
+      if (in_stamp_valid || open_q == {Ids{1'b0}}) stall_q <= 3'd0;
+      else if (stall_q != 3'd7) stall_q <= stall_q + 3'd1;
+    end
+  end
+
+  logic older;
+  logic [2:0] open_count;
+
+  always_comb begin
+    older = 1'b0;
+    for (int back = 1; back <= Behind; back++) begin
+      older = older || open_q[4'(stamp_id-back)];
+    end
+    open_count = 3'd0;
+    for (int id = 0; id < Ids; id++) open_count = open_count + 3'(open_q[id]);
+  end
+
+  // PROPERTIES
+  always_comb begin
+    if (live_q && rst_n) begin
+`ifdef IN_KEPT
+      if (in_stamp_valid) assert (open_q[stamp_id] && in_stamp[15:4] == 12'd0);
+`endif
+`ifdef IN_ORDER
+      if (in_stamp_valid) assert (!older);
+`endif
+`ifdef IN_TWO_BEATS
+      assert (open_count + 3'(in_cut_valid_q && !in_stamp_valid) <= 3'd2);
+`endif
+`ifdef IN_PROGRESS
+      assert (stall_q <= StampLimit);
+`endif
+    end
+  end
+
+  // REACHABILITY
+`ifdef IN_REACH
+  logic replaced_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) replaced_q <= 1'b0;
+    else if (replace) replaced_q <= 1'b1;
+  end
+
+  always_comb begin
+    if (live_q && rst_n) begin
+      cover (replaced_q && in_stamp_valid && stamp_id == last_q);
+      cover (in_beat && in_overrun && !s_axis_tuser);
+      cover (stall_q == StampLimit);
+    end
+  end
+`endif
+
+endmodule
