@@ -78,6 +78,10 @@ Epoch done
   the ``ESTART`` slot when it does not reload, otherwise the last slot of the K
   window. ``bnq_out`` pulses ``out_epoch_done`` when it releases the beat
   holding that slot. ``bnq_csr`` clears the in-flight state at that pulse.
+  The first data slot after either reset carries ``ESTART`` too, so it reports
+  done when the network does not reload, although it ends no change.
+  ``bnq_csr`` ignores that one report unless ``in_fresh`` showed that the first
+  beat after the reset landed a change.
 
 Taps
 ----

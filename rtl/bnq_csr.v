@@ -35,6 +35,7 @@ module bnq_csr (
     input  wire [  31:0] mon_rdata,
     // EVENTS AND STATUS
     input  wire          in_land,
+    input  wire          in_fresh,
     input  wire          in_overrun,
     input  wire          in_short,
     input  wire          out_late,
@@ -265,6 +266,7 @@ module bnq_csr (
   reg csr_pending_q;
   reg csr_flight_q;  // epoch change or datapath-reset reload not yet out
   reg csr_flight_land_q;  // the flight is a landed epoch change
+  reg csr_done_skip_q;  // the next epoch done belongs to the first slot after a reset
 
   wire csr_busy = csr_pending_q || csr_flight_q;
   wire [BNQ_CFG_W-1:0] csr_cfg_current = csr_epoch_q ? csr_cfg1_q : csr_cfg0_q;
@@ -593,6 +595,7 @@ module bnq_csr (
       csr_pending_q <= 1'b0;
       csr_flight_q <= 1'b0;
       csr_flight_land_q <= 1'b0;
+      csr_done_skip_q <= 1'b1;
     end else begin
       if (csr_accept && csr_epoch_q) begin
         csr_cfg0_q <= csr_cfg_shadow;
@@ -620,9 +623,19 @@ module bnq_csr (
       end else if (csr_land) begin
         csr_flight_q <= 1'b1;
         csr_flight_land_q <= 1'b1;
-      end else if (out_epoch_done) begin
+      end else if (out_epoch_done && !csr_done_skip_q) begin
         csr_flight_q <= 1'b0;
         csr_flight_land_q <= 1'b0;
+      end
+
+      // The first data slot after a reset also reports done when the network does
+      // not reload. That report ends no change, unless the first beat landed one.
+      if (csr_ctrl_dp_reset_q && !csr_ctrl_dp_reset_next) begin
+        csr_done_skip_q <= !csr_current_mlp_en;
+      end else if (csr_land && in_fresh) begin
+        csr_done_skip_q <= 1'b0;
+      end else if (out_epoch_done) begin
+        csr_done_skip_q <= 1'b0;
       end
     end
   end

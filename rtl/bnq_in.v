@@ -14,6 +14,7 @@ module bnq_in (
     csr_land_ok,
     out_time,
     in_land,
+    in_fresh,
     in_valid,
     in_tag,
     in_data,
@@ -58,6 +59,7 @@ module bnq_in (
   input wire csr_land_ok;
   input wire [BNQ_TIME_W-1:0] out_time;
   output wire in_land;
+  output wire in_fresh;  // no beat accepted since the reset
 
   // SLOTS
   output wire in_valid;
@@ -125,7 +127,8 @@ module bnq_in (
       in_counted ? IN_SEGMENT_MIN : in_base_count + 1'b1;
   wire in_honour = s_axis_tlast && (in_next_count >= IN_SEGMENT_MIN);
 
-  assign in_land = in_land_own;
+  assign in_land  = in_land_own;
+  assign in_fresh = in_fresh_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

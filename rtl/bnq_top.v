@@ -54,6 +54,7 @@ module bnq_top (
 
   // INPUT
   wire in_land;
+  wire in_fresh;
   wire in_valid;
   wire [BNQ_TAG_W-1:0] in_tag;
   wire [BNQ_IN_DATA_W-1:0] in_data;
@@ -161,6 +162,7 @@ module bnq_top (
       .csr_mon_addr  (csr_mon_addr),
       .mon_rdata     (mon_rdata),
       .in_land       (in_land),
+      .in_fresh      (in_fresh),
       .in_overrun    (in_overrun),
       .in_short      (in_short),
       .out_late      (out_late),
@@ -188,6 +190,7 @@ module bnq_top (
       .csr_land_ok   (csr_land_ok),
       .out_time      (out_time),
       .in_land       (in_land),
+      .in_fresh      (in_fresh),
       .in_valid      (in_valid),
       .in_tag        (in_tag),
       .in_data       (in_data),

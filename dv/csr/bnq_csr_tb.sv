@@ -121,6 +121,7 @@ module bnq_csr_tb;
       .csr_mon_addr  (csr_mon_addr),
       .mon_rdata     (mon_rdata),
       .in_land       (in_land),
+      .in_fresh      (1'b0),
       .in_overrun    (in_overrun),
       .in_short      (in_short),
       .out_late      (out_late),
@@ -885,6 +886,15 @@ module bnq_csr_tb;
   endtask
 
   // TEST: DATAPATH RESET
+  // The engine's first data slot after a reset reports done when the network does not
+  // reload. That report ends no change, and the register block must ignore it.
+  task automatic first_slot_done();
+    logic [31:0] data;
+    rd(16'h00C, data);
+    pulse(out_epoch_done);
+    rd_check(16'h00C, data, "STATUS unchanged by the first slot's done");
+  endtask
+
   task automatic test_dp_reset();
     logic [ 2:0] refused;
     logic [31:0] data;
@@ -911,6 +921,7 @@ module bnq_csr_tb;
         #0.1ns check(csr_dp_rst_n === 1'b1, "datapath reset released after the clearing write");
       end
     join
+    first_slot_done();
 
     // In flight without a network: BUSY falls when DP_RESET returns to 0.
     commit(1'b0, refused);
@@ -921,6 +932,7 @@ module bnq_csr_tb;
     wr(16'h004, 32'h0);
     rd(16'h00C, data);
     check(data[1:0] === 2'b00, "BUSY falls at once without a network");
+    first_slot_done();
 
     // With the network on, BUSY lasts until the reload window is out.
     shadow[10] = 32'h102;
@@ -1098,6 +1110,7 @@ module bnq_csr_tb;
 
     fork
       begin
+        first_slot_done();
         test_register_table();
         test_unmapped();
         test_errors();

@@ -17,6 +17,7 @@ module bnq_csr_formal (
     input logic [ 11:0] csr_wm_addr,
     input logic         wm_ack,
     input logic         in_land,
+    input logic         in_fresh,
     input logic         out_epoch_done,
     input logic         csr_accept,
     input logic         csr_busy,
@@ -94,6 +95,10 @@ module bnq_csr_formal (
   wire dp_release = dp_reset_q && csr_dp_rst_n;
   wire flight_now = dp_release ? cfg_current[CfgMlpEn] : flight_q;
   wire flight_land_now = !dp_release && flight_land_q;
+  // The first data slot after a reset reports done without a change unless
+  // the network reloads or the first beat lands a change.
+  logic skip_q;
+  wire skip_now = dp_release ? !cfg_current[CfgMlpEn] : skip_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -101,6 +106,7 @@ module bnq_csr_formal (
       pending_q     <= 1'b0;
       flight_q      <= 1'b0;
       flight_land_q <= 1'b0;
+      skip_q        <= 1'b1;
       change_ok_q   <= 1'b0;
       dp_reset_q    <= 1'b0;
     end else begin
@@ -112,13 +118,15 @@ module bnq_csr_formal (
       if (in_land) begin
         flight_q      <= 1'b1;
         flight_land_q <= 1'b1;
-      end else if (out_epoch_done) begin
+      end else if (out_epoch_done && !skip_now) begin
         flight_q      <= 1'b0;
         flight_land_q <= 1'b0;
       end else begin
         flight_q      <= flight_now;
         flight_land_q <= flight_land_now;
       end
+      if ((in_land && in_fresh) || out_epoch_done) skip_q <= 1'b0;
+      else skip_q <= skip_now;
     end
   end
 
@@ -126,7 +134,7 @@ module bnq_csr_formal (
     if (live_q) begin
       assume (!wm_ack || wm_open_q);
       assume (!in_land || (csr_land_ok && csr_dp_rst_n));
-      assume (!out_epoch_done || (flight_now && csr_dp_rst_n));
+      assume (!out_epoch_done || ((flight_now || skip_now) && csr_dp_rst_n));
     end
   end
 

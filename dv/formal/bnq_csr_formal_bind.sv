@@ -17,6 +17,7 @@ bind bnq_csr bnq_csr_formal u_formal (
     .csr_wm_addr        (csr_wm_addr),
     .wm_ack             (wm_ack),
     .in_land            (in_land),
+    .in_fresh           (in_fresh),
     .out_epoch_done     (out_epoch_done),
     .csr_accept         (csr_accept),
     .csr_busy           (csr_busy),

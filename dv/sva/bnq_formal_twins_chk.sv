@@ -47,7 +47,7 @@ module bnq_in_twin_chk (
     if (!rst_n) begin
       count_q <= 3'd0;
       stall_q <= 3'd0;
-      epoch_q <= 1'b0;
+      epoch_q <= csr_epoch;
       for (int place = 0; place < Places; place++) kept_q[place] <= 16'd0;
     end else begin
       kept_q  <= kept_next;
@@ -103,6 +103,7 @@ module bnq_csr_twin_chk (
     input logic [ 11:0] csr_wm_addr,
     input logic         wm_ack,
     input logic         in_land,
+    input logic         in_fresh,
     input logic         out_epoch_done,
     input logic         csr_accept,
     input logic         csr_busy,
@@ -128,6 +129,10 @@ module bnq_csr_twin_chk (
   wire dp_release = dp_reset_q && csr_dp_rst_n;
   wire flight_now = dp_release ? cfg_current[CfgMlpEn] : flight_q;
   wire flight_land_now = !dp_release && flight_land_q;
+  // The first data slot after a reset reports done without a change unless
+  // the network reloads or the first beat lands a change.
+  logic skip_q;
+  wire skip_now = dp_release ? !cfg_current[CfgMlpEn] : skip_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -135,6 +140,7 @@ module bnq_csr_twin_chk (
       pending_q     <= 1'b0;
       flight_q      <= 1'b0;
       flight_land_q <= 1'b0;
+      skip_q        <= 1'b1;
       change_ok_q   <= 1'b0;
       dp_reset_q    <= 1'b0;
     end else begin
@@ -146,13 +152,15 @@ module bnq_csr_twin_chk (
       if (in_land) begin
         flight_q      <= 1'b1;
         flight_land_q <= 1'b1;
-      end else if (out_epoch_done) begin
+      end else if (out_epoch_done && !skip_now) begin
         flight_q      <= 1'b0;
         flight_land_q <= 1'b0;
       end else begin
         flight_q      <= flight_now;
         flight_land_q <= flight_land_now;
       end
+      if ((in_land && in_fresh) || out_epoch_done) skip_q <= 1'b0;
+      else skip_q <= skip_now;
     end
   end
 
@@ -199,7 +207,7 @@ module bnq_csr_twin_chk (
   else $error("bnq_csr twin: landing while not allowed or in the datapath reset");
 
   a_done_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n) out_epoch_done |-> flight_now && csr_dp_rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n) out_epoch_done |-> (flight_now || skip_now) && csr_dp_rst_n)
   else $error("bnq_csr twin: epoch done with no change in flight");
 
   // PROVED PROPERTIES
