@@ -59,10 +59,7 @@ module bnq_cpr_out (
   localparam SYMS = BNQ_LANES * BNQ_POLS;
   localparam PROD_W = 2 * BNQ_SYM_W;
   localparam SUM_W = PROD_W + 1;
-  localparam RND_W = SUM_W - BNQ_TRIG_SHIFT;
   localparam [SUM_W-1:0] RND_HALF = 1 << (BNQ_TRIG_SHIFT - 1);
-  localparam signed [RND_W-1:0] SYM_MAX = (1 << (BNQ_SYM_W - 1)) - 1;
-  localparam signed [RND_W-1:0] SYM_MIN = -(1 << (BNQ_SYM_W - 1));
   localparam DELTA_W = 14;  // unwrap step, a quarter turn of PH16
   localparam [BNQ_PHASE_W-1:0] PHASE_OFFSET = 16'h2000;
 
@@ -269,21 +266,21 @@ module bnq_cpr_out (
 
   generate
     for (sym = 0; sym < SYMS; sym = sym + 1) begin : g_round
-      wire signed [SUM_W-1:0] sum_re;
-      wire signed [SUM_W-1:0] sum_im;
-      wire signed [RND_W-1:0] rnd_re;
-      wire signed [RND_W-1:0] rnd_im;
+      bnq_cpr_requant #(
+          .SUM_W(SUM_W)
+      ) u_requant_re (
+          .requant_sum  ($signed(o3_re_cos_q[sym]) - $signed(o3_im_sin_q[sym])),
+          .requant_value(o3_v[(2*sym)*BNQ_SYM_W+:BNQ_SYM_W]),
+          .requant_clip (o3_clip[2*sym])
+      );
 
-      assign sum_re = $signed(o3_re_cos_q[sym]) - $signed(o3_im_sin_q[sym]) + $signed(RND_HALF);
-      assign sum_im = $signed(o3_re_sin_q[sym]) + $signed(o3_im_cos_q[sym]) + $signed(RND_HALF);
-      assign rnd_re = sum_re[SUM_W-1:BNQ_TRIG_SHIFT];
-      assign rnd_im = sum_im[SUM_W-1:BNQ_TRIG_SHIFT];
-      assign o3_clip[2*sym] = (rnd_re > SYM_MAX) | (rnd_re < SYM_MIN);
-      assign o3_clip[2*sym+1] = (rnd_im > SYM_MAX) | (rnd_im < SYM_MIN);
-      assign o3_v[(2*sym)*BNQ_SYM_W+:BNQ_SYM_W] = (rnd_re > SYM_MAX) ? SYM_MAX[BNQ_SYM_W-1:0] :
-          (rnd_re < SYM_MIN) ? SYM_MIN[BNQ_SYM_W-1:0] : rnd_re[BNQ_SYM_W-1:0];
-      assign o3_v[(2*sym+1)*BNQ_SYM_W+:BNQ_SYM_W] = (rnd_im > SYM_MAX) ? SYM_MAX[BNQ_SYM_W-1:0] :
-          (rnd_im < SYM_MIN) ? SYM_MIN[BNQ_SYM_W-1:0] : rnd_im[BNQ_SYM_W-1:0];
+      bnq_cpr_requant #(
+          .SUM_W(SUM_W)
+      ) u_requant_im (
+          .requant_sum  ($signed(o3_re_sin_q[sym]) + $signed(o3_im_cos_q[sym])),
+          .requant_value(o3_v[(2*sym+1)*BNQ_SYM_W+:BNQ_SYM_W]),
+          .requant_clip (o3_clip[2*sym+1])
+      );
     end
   endgenerate
 

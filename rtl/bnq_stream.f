@@ -14,6 +14,7 @@ rtl/bnq_adapt_queue.v
 rtl/bnq_adapt_switch.v
 rtl/bnq_adapt.v
 rtl/bnq_cpr_angle.v
+rtl/bnq_cpr_requant.v
 rtl/bnq_cpr_nco.v
 rtl/bnq_cpr_fd.v
 rtl/bnq_cpr_metric.v

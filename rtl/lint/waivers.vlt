@@ -63,3 +63,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/bnq_cpr_fd.v" -match "*'src_ref'*"
 lint_off -rule SYNCASYNCNET -file "*" -match "*csr_dp_rst_n_q*"
 // The synchronized reset also holds PREADY and TREADY low as data while it is active.
 lint_off -rule SYNCASYNCNET -file "*" -match "*sync_stage_q*"
+
+// CARRIER RECOVERY REQUANTIZATION
+// The rounding shift drops the low bits of the sum by design.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bnq_cpr_requant.v" -match "*'requant_half'*"
