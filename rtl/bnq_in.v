@@ -59,7 +59,7 @@ module bnq_in (
   input wire csr_land_ok;
   input wire [BNQ_TIME_W-1:0] out_time;
   output wire in_land;
-  output wire in_fresh;  // no beat accepted since the reset
+  output wire in_fresh;  // no beat kept since the reset, as seen by an arriving beat
 
   // SLOTS
   output wire in_valid;
@@ -128,7 +128,7 @@ module bnq_in (
   wire in_honour = s_axis_tlast && (in_next_count >= IN_SEGMENT_MIN);
 
   assign in_land  = in_land_own;
-  assign in_fresh = in_fresh_q;
+  assign in_fresh = in_base_fresh;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
