@@ -471,8 +471,8 @@ and each test phase:
 - ``dist = min((er^2 + ei^2) >> (2 DEC_SHIFT - 6), 1023)``.
 
 The slot sum ``s_j[b]`` adds ``dist`` over the S symbols of slot ``j``. With
-the window length N (``CPR.BPS_N``: 8, 16, 32 or 64 symbols), the window of slot
-``j`` is the slots ``j - N/(2S) + 1`` to ``j + N/(2S)`` of the same segment.
+the window length N (``CPR.BPS_N``: a multiple of 8 from 8 to 64 symbols),
+the window of slot ``j`` is the slots ``j - N/(2S) + 1`` to ``j + N/(2S)`` of the same segment.
 Its sum ``W_j[b]`` adds ``s`` over those slots. The estimate of slot ``j`` is
 ``phi_j = phi_(b*)`` with ``b*`` the smallest index that minimizes
 ``W_j[b]``. All S symbols of the slot share it.
@@ -553,15 +553,76 @@ Output
 Each component of ``v + c`` becomes ``o = sat10(rnd(v + c, OUTP.SHIFT))``
 (point ``OUT``), and a clip sets ``tuser.SAT`` on the beat.
 
+Monitor
+-------
+
+Quality estimates
+~~~~~~~~~~~~~~~~~
+
+The monitor estimates EVM and SNR per polarization from the output symbols.
+Each component of an output symbol is sliced with the unit ``u = DEC_SHIFT -
+OUTP.SHIFT`` of the beat's epoch (``u >= 2`` in every legal setting), ``d =
+2^u clamp(2 (o >>> (u+1)) + 1, -(M-1), M-1)``, and ``e = o - d``. Over a block
+of ``B = 2^(10 + MON_CTRL.BLK)`` symbols the error power ``E = sum (eI^2 +
+eQ^2)`` is summed exactly (40 bits). At the end of the block:
+
+- If ``E = 0``, ``SNR = 32767`` and ``EVM = 0``.
+- Otherwise ``n = floor(log2 E)``, ``i`` is the six bits of ``E`` below its
+  leading one (``(E << 6 >> n) mod 64``), and ``LE = 256 n + TLOG[i]`` with
+  ``TLOG[i] = round(256 log2(1 + i/64))``.
+- ``R = 256 (10 + BLK + 2u) + C - LE`` is the power ratio in 1/256 of a
+  binary log, with ``C`` = 256, 850 and 1380 for QPSK, 16QAM and 64QAM
+  (``256 log2`` of the mean symbol power 2, 10 and 42 in units of ``2^2u``).
+- ``SNR = clamp((771 R + 128) >>> 8, -32768, 32767)`` in 1/256 dB.
+- With ``z = -R``, ``k = z >>> 9`` and ``j = (z >>> 3) mod 64``,
+  ``EVM = clamp(floor(TEXP[j] 2^(k+1)), 0, 65535)`` in 1/65536 (rms error
+  over rms symbol), with ``TEXP[j] = round(2^15 2^(j/64))``.
+
+Rounding in ``TLOG`` and ``TEXP`` is half away from zero. The estimate is
+decision-directed, so it reads high where decision errors are frequent. It
+tracks the output SNR of the double-precision path within 0.5 dB while that
+SNR is at least 10 dB for QPSK, 17 dB for 16QAM and 23 dB for 64QAM.
+
+A block counts the four symbols per polarization of every output beat. A new
+block starts with the first output beat after ``rst_n``, after a datapath
+reset, after a write of ``MON_CTRL``, and with the first output beat of a new
+epoch; the block in progress is then discarded. A stream end does not affect
+a block. At the end of a block ``MON_X``, ``MON_Y`` and ``MON_STATUS.SEQ``
+change together, within 8 cycles of the block's last output beat, and
+``MON_STATUS.VALID`` is set. Each of ``MON_X`` and ``MON_Y`` holds a
+consistent pair. Software that needs both polarizations of one block reads
+``SEQ`` before and after them. ``rst_n`` clears the results, ``SEQ`` and
+``VALID``, and the datapath reset keeps them.
+
+Snapshots
+~~~~~~~~~
+
+Writing 1 to ``CTRL.SNAP`` arms a snapshot and sets ``MON_STATUS.SNAP_WAIT``.
+The snapshot is taken at the first slot of the first input beat that arrives
+in a later cycle than the write and is not dropped. It holds the state that
+slot meets:
+
+- the sixty taps in use for its symbols (``0x600``), with 0 for taps outside
+  ``NTAPS``;
+- the unwrapped phase ``U`` of each polarization left by the previous data
+  slot, or 0 after ``rst_n`` or a datapath reset (``SNAP_U``);
+- the NCO phase ``theta_j`` and frequency ``F_j`` of the slot (``SNAP_THETA``,
+  ``SNAP_FREQ``).
+
+When every field has been stored, ``SNAP_WAIT`` falls and
+``MON_STATUS.SNAP_DONE`` is set, within L cycles of the beat's arrival. A
+``SNAP`` written while a snapshot is armed is ignored. A new ``SNAP`` clears
+``SNAP_DONE``, and the fields keep their old values until the new snapshot is
+taken. ``rst_n`` clears the fields and both flags. The datapath reset disarms
+a waiting snapshot and keeps the fields and ``SNAP_DONE``.
+
 Registers
 ---------
 
 All registers are 32 bits. Unlisted bits read 0 and ignore writes. An access to
 an unmapped address gets ``PSLVERR``, returns 0 and has no effect. Every
 ``PSLVERR`` (unmapped address, locked tap or bank write) sets ``ERR.APB``.
-Writes to read-only registers are ignored without an error. The tap snapshot
-at 0x600 and the monitor estimates are not yet built, and their addresses are
-unmapped. Reads take one wait state, bank writes take several (a bank write
+Writes to read-only registers are ignored without an error. Reads take one wait state, bank writes take several (a bank write
 is a read-modify-write of one 256-bit word).
 
 Control and status
@@ -602,7 +663,7 @@ Offset    Name             Fields                                       Reset   
 0x030     ``CMA_R``        [23:0]                                       32768                 any
 0x034     ``DD``           [0] EN, [7:4] HOLD, [31:16] THR              0                     EN needs ADAPT_BLK >= 2
 0x038     ``SING``         [0] EN, [7:4] THR                            THR 14                any
-0x03C     ``CPR``          [1:0] BPS_P, [5:4] BPS_N, [11:8] DEC_SHIFT,  P 1, N 2, DEC 7,      P 0..2, DEC 5..9
+0x03C     ``CPR``          [1:0] BPS_P, [6:4] BPS_N, [11:8] DEC_SHIFT,  P 1, N 3, DEC 7,      P 0..2, DEC 5..9
                            [12] FD_EN, [18:16] FD_BLK, [24:20] FD_KI,   KI 16, KP 31          (QPSK), 5..8 (16QAM),
                            [29:25] FD_KP                                                      5..7 (64QAM); QAM
                                                                                               with FD_EN needs
@@ -613,8 +674,12 @@ Offset    Name             Fields                                       Reset   
                                                                                               legal shape in the bank
 ========  ===============  ===========================================  ====================  =====================
 
-``BPS_P`` codes 0, 1, 2 give 16, 32, 64 phases. ``BPS_N`` codes 0 to 3 give 8 to
-64 symbols.
+``BPS_P`` codes 0, 1, 2 give 16, 32, 64 phases. ``BPS_N`` code ``c`` gives
+``N = 8 (c + 1)`` symbols, 8 to 64.
+
+The test phases stay at 16, 32 and 64 because each test rotation is a
+rotation by a constant, built of fixed shifts and adds for that phase set.
+Another count would need a general multiplier per test point.
 
 Bank shapes
 ~~~~~~~~~~~
@@ -656,6 +721,23 @@ Offset    Name                    Counts
                                   ``0x120 + 4p``
 ========  ======================  ==============================================
 
+Monitor
+~~~~~~~
+
+========  ===============  ======  =====  ===================================================
+Offset    Name             Access  Reset  Fields
+========  ===============  ======  =====  ===================================================
+0x180     ``MON_CTRL``     RW      0      [2:0] BLK, block of ``2^(10+BLK)`` symbols (0..6)
+0x184     ``MON_STATUS``   RO      0      [15:0] SEQ (blocks ended, wraps), [16] VALID,
+                                          [17] SNAP_DONE, [18] SNAP_WAIT
+0x188     ``MON_X``        RO      0      [15:0] SNR (signed, 1/256 dB), [31:16] EVM
+                                          (1/65536), polarization X
+0x18C     ``MON_Y``        RO      0      the same for polarization Y
+0x190     ``SNAP_U``       RO      0      [15:0] ``U`` of X, [31:16] ``U`` of Y (PH16)
+0x194     ``SNAP_THETA``   RO      0      [23:0] NCO phase (PH24)
+0x198     ``SNAP_FREQ``    RO      0      [23:0] NCO frequency (signed, PH24 per symbol)
+========  ===============  ======  =====  ===================================================
+
 Taps and banks
 ~~~~~~~~~~~~~~
 
@@ -691,28 +773,159 @@ Error event and W1C of the same bit in the same cycle      The bit stays set
 Test-chip build
 ---------------
 
-The test-chip build adds a 64 KiB playback memory, a 64 KiB capture memory and
-a few registers behind the AXI4 slave:
+The test-chip build wraps the engine with a 64 KiB playback memory, a 64 KiB
+capture memory, a symbol comparator and a few registers behind a 64-bit AXI4
+slave. Software loads a capture into the playback memory, starts a run, and
+reads back either the output beats or the symbol error counts. The engine
+itself is unchanged and keeps its APB port.
+
+Address map
+~~~~~~~~~~~
 
 ==============  ==================================================================
 AXI address     Contents
 ==============  ==================================================================
 0x00000         Playback memory, 2,048 input beats, beat ``n`` at ``32 n``
-0x10000         Capture memory, 2,048 slots of 32 bytes (output beat in
-                ``[159:0]``, ``tuser`` in ``[163:160]``)
-0x20000         ``TC_CTRL``: [0] RUN, [1] CAPTURE, [2] COMPARE, [15:8] LOOPS
-0x20004         ``TC_LEN``: beats to play in one pass
-0x20008         ``TC_SKIP``: symbols excluded at the start of every pass
-0x2000C         ``TC_STATUS``: [0] RUNNING, [1] DONE
-0x20010         ``TC_ERR_X``, 0x20014 ``TC_ERR_Y``: symbol errors
-0x20018         ``TC_COUNT``: symbols compared
+                (``s_axis_tdata`` layout, byte 0 at the lowest address)
+0x10000         Capture memory, 2,048 words of 32 bytes. Capture: output beat
+                ``k`` at ``32 k`` with ``tdata`` in ``[159:0]``, ``tuser`` in
+                ``[163:160]``, ``tlast`` in ``[164]`` and 0 above. Compare:
+                reference beat ``b`` at ``32 b``, see below
+0x20000         Test-chip registers
+others          Unmapped
 ==============  ==================================================================
 
-Playback sends the loaded beats at the mode rate with frame start on the first
-beat of every pass and ``tlast`` on the last beat of the last pass. Capture
-writes output beats in order. In compare mode the capture memory holds the
-reference symbols. During the skip of every pass the comparator scores all four
-quadrant rotations and both polarization assignments and locks the best. It
-also resolves again after a slip flag. Accesses to a memory in use by a run get
-``SLVERR``, and every beat of the burst is answered. A write narrower than a
-word is a read-modify-write.
+The registers are 32 bits. A register at an address with bit 2 set sits in
+bits ``[63:32]`` of the data bus, the others in ``[31:0]``.
+
+========  ===============  ======  =====  =========================================================
+Address   Name             Access  Reset  Fields
+========  ===============  ======  =====  =========================================================
+0x20000   ``TC_CTRL``      RW      0      [0] RUN (write 1 to start, reads RUNNING), [1] CAPTURE,
+                                          [2] COMPARE, [5:4] RATE (``MODE.RATE`` coding),
+                                          [15:8] LOOPS (1..255)
+0x20004   ``TC_LEN``       RW      0      [11:0] beats in one pass (16..2048)
+0x20008   ``TC_SKIP``      RW      0      [15:0] symbols per polarization excluded from the count
+                                          at the start of every pass; [1:0] are ignored
+0x2000C   ``TC_STATUS``    RO      0      [0] RUNNING, [1] DONE, [2] ABORTED, [3] REFUSED,
+                                          [4] FULL, [9:8] ROT_X, [11:10] ROT_Y, [12] SWAP
+0x20010   ``TC_ERR_X``     RO      0      symbol errors of output polarization X
+0x20014   ``TC_ERR_Y``     RO      0      symbol errors of output polarization Y
+0x20018   ``TC_COUNT``     RO      0      symbols compared per polarization
+0x2001C   ``TC_CAPT``      RO      0      output beats written by the capture
+0x20020   ``TC_SLICE``     RW      0      [3:0] SHIFT, slicing unit ``2^SHIFT`` (1..8), [5:4] FMT
+========  ===============  ======  =====  =========================================================
+
+The counters are 32 bits, saturate, and clear when a run starts.
+
+AXI slave
+~~~~~~~~~
+
+The slave takes FIXED, INCR and WRAP bursts of 1 to 256 beats and every size
+up to 8 bytes, with the usual AXI4 address and lane rules. The read and write
+channels run at the same time. Each moves one data beat per clock where its
+memory is free, and a new burst is accepted while the previous one finishes.
+Reads return the whole 64-bit lane of the addressed word, whatever the size.
+
+Both memories are built of one-port macros of 256-bit words. A write of fewer
+than 32 bytes to a word is a read-modify-write. Consecutive beats of one burst
+into the same word are merged, so an INCR burst of full beats writes each word
+once and sustains one beat per clock. Register writes honour ``wstrb`` per
+byte.
+
+================================================================  ==============================================
+Case                                                              Response
+================================================================  ==============================================
+Beat to a memory in use by a run (see below)                      ``SLVERR``, no effect, reads return 0
+Burst to an unmapped address                                      ``DECERR`` on every beat, no effect, reads 0
+WRAP with a length other than 2, 4, 8 or 16                       ``SLVERR`` on every beat, no effect
+Burst that crosses a 4 KiB boundary                               ``SLVERR`` on every beat, no effect
+Size over 8 bytes                                                 ``SLVERR`` on every beat, no effect
+Write to a read-only register                                     ``OKAY``, no effect
+Read and write beats that want one memory in the same cycle       The write beat goes first
+================================================================  ==============================================
+
+The check against a run is made when the burst is accepted, and its answer
+holds for every beat of the burst. Every beat gets a response in all cases,
+and a write burst gets one ``bresp`` that is the worst of its beats. A beat's
+read or read-modify-write of a word is complete before any other beat touches
+that word, so a read that follows a write to the same word in time returns the
+written data.
+
+Runs
+~~~~
+
+Writing ``TC_CTRL`` with RUN set starts a run when none is running. The start
+is refused, ``TC_STATUS.REFUSED`` is set and nothing else changes, when
+``TC_LEN`` is outside 16..2048, ``LOOPS`` is 0, ``RATE`` is 3, ``CAPTURE``
+and ``COMPARE`` are both set, or ``s_axis_tready`` is low. An accepted start
+clears ``REFUSED``, ``DONE``, ``ABORTED``, ``FULL`` and the counters, and
+sets ``RUNNING``. A burst accepted before the start still finishes normally,
+and the run waits for its last beat before the first memory read.
+
+During a run the playback memory is in use, and the capture memory is in use
+when ``CAPTURE`` or ``COMPARE`` is set. ``TC_CTRL``, ``TC_LEN``, ``TC_SKIP``
+and ``TC_SLICE`` keep their values when written during a run (the write gets
+``OKAY``), with one exception: a write of ``TC_CTRL`` with RUN clear aborts
+the run. The stream input ports are
+ignored during a run, and ``m_axis`` shows the engine's output as always.
+
+Playback sends beats ``0`` to ``TC_LEN - 1`` once per pass, ``LOOPS`` passes
+in all, one beat every ``4/S`` clocks for the ``S`` of ``TC_CTRL.RATE`` (one
+a clock in mode 4, one in two in mode 2, one in four in mode 1), with no gap
+between passes. The first beat of every pass carries frame start, and the last
+beat of the last pass carries ``tlast``. Software sets ``RATE`` to the
+engine's mode. A commit that changes the mode during a run is not followed.
+
+Capture and compare take the output beats from the one that leaves L cycles
+after the first played beat. Output beat ``k`` of the run is the output of
+played beat ``k``. The run ends with the output beat of the last played beat:
+``RUNNING`` falls and ``DONE`` is set in the next cycle.
+
+A run is aborted by a write with RUN clear, or when ``s_axis_tready`` falls
+(a datapath reset, ``CTRL.ENABLE`` cleared). Playback stops at once, capture
+and compare take no further beat, ``RUNNING`` falls and ``ABORTED`` is set.
+The counters keep their values. ``rst_n`` clears every register of the test
+chip and stops any run. The memories keep their contents through ``rst_n``.
+While ``rst_n`` or its synchronizer is active the AXI ready signals are low;
+an AXI burst in the first cycle after that completes normally.
+
+Capture
+~~~~~~~
+
+With ``CAPTURE`` set, output beat ``k`` is written to capture word ``k`` while
+``k < 2048``. Later beats are not stored, and ``TC_STATUS.FULL`` is set at the
+first of them. ``TC_CAPT`` counts the stored beats.
+
+Compare
+~~~~~~~
+
+With ``COMPARE`` set, the capture memory holds the reference: word ``b`` holds
+the symbols of beat ``b`` of a pass in its bits ``[63:0]``, byte ``4p + i``
+for symbol ``i`` of polarization ``p`` (0 X, 1 Y), with the level index of I
+in ``[2:0]`` and of Q in ``[5:3]``. Level index ``m`` stands for level ``2m -
+(M-1)``, with ``M`` = 2, 4 or 8 for ``TC_SLICE.FMT`` QPSK, 16QAM and 64QAM.
+
+Each output component is sliced with ``A = 2^TC_SLICE.SHIFT`` to the level
+``clamp(2 (o >>> (SHIFT+1)) + 1, -(M-1), M-1)``. Rotation ``r`` (0 to 3)
+turns a decision by ``r`` quarter turns counter-clockwise, one quarter turn
+mapping levels ``(lI, lQ)`` to ``(-lQ, lI)``. A decision matches a reference
+symbol when both levels are equal.
+
+The first ``TC_SKIP / 4`` beats of every pass (bits [1:0] of ``TC_SKIP``
+ignored) form a resolution window. For every output polarization ``q``,
+reference polarization ``p`` and rotation ``r`` the comparator counts the
+mismatches ``e[q][p][r]`` of the window's symbols. At the end of the window it
+locks the assignment with the smaller of ``min_r e[0][0][r] + min_r
+e[1][1][r]`` (straight) and ``min_r e[0][1][r] + min_r e[1][0][r]``
+(swapped), straight on a tie, and for each output polarization the rotation
+that gives its minimum, the smallest ``r`` on a tie. ``TC_STATUS`` shows the
+lock. With ``TC_SKIP`` below 4 there is no window, and each pass is locked
+straight with rotation 0.
+
+Every beat outside a window is counted: ``TC_COUNT`` adds 4, and each
+mismatch under the lock adds 1 to ``TC_ERR_X`` or ``TC_ERR_Y`` by output
+polarization. A counted beat with ``tuser.SLIP`` opens a new window of
+``TC_SKIP / 4`` beats starting with itself, at whose end the lock is chosen
+again. A window still open at the end of a pass is dropped, and the next pass
+opens its own. A slip inside a window changes nothing.

@@ -80,7 +80,7 @@ module bnq_cpr_bps (
 
   // Pads need no window, so they leave as soon as the slots ahead of them have.
   assign arr_ahead = nco_tag[BNQ_TAG_PAD] ? {AHEAD_W{1'b0}} :
-      ({{(AHEAD_W - 1) {1'b0}}, 1'b1} << ({1'b0, arr_cfg[BNQ_CFG_BPS_N+:2]} + {1'b0, arr_rate}));
+      ({{(AHEAD_W - 4) {1'b0}}, {1'b0, arr_cfg[BNQ_CFG_BPS_N+:3]} + 4'd1} << arr_rate);
 
   always @* begin
     case (arr_rate)

@@ -13,8 +13,8 @@ module bnq_csr (
     output wire          pslverr,
     output wire          irq,
     // SETTINGS
-    output wire [ 179:0] csr_cfg0,
-    output wire [ 179:0] csr_cfg1,
+    output wire [ 180:0] csr_cfg0,
+    output wire [ 180:0] csr_cfg1,
     output wire [  50:0] csr_shape0,
     output wire [  50:0] csr_shape1,
     output wire [1439:0] csr_taps,
@@ -76,7 +76,7 @@ module bnq_csr (
   localparam [31:0] MASK_CMA_R = 32'h00FF_FFFF;
   localparam [31:0] MASK_DD = 32'hFFFF_00F1;
   localparam [31:0] MASK_SING = 32'h0000_00F1;
-  localparam [31:0] MASK_CPR = 32'h3FF7_1F33;
+  localparam [31:0] MASK_CPR = 32'h3FF7_1F73;
   localparam [31:0] MASK_SLIP = 32'h0000_FFFF;
   localparam [31:0] MASK_NCO_F0 = 32'h00FF_FFFF;
   localparam [31:0] MASK_OUTP = 32'h0000_0303;
@@ -90,7 +90,7 @@ module bnq_csr (
   localparam [31:0] RESET_CMA_R = 32'h0000_8000;
   localparam [31:0] RESET_DD = 32'h0000_0000;
   localparam [31:0] RESET_SING = 32'h0000_00E0;  // THR 14
-  localparam [31:0] RESET_CPR = 32'h3F00_0721;  // P 1, N 2, DEC 7, KI 16, KP 31
+  localparam [31:0] RESET_CPR = 32'h3F00_0731;  // P 1, N 3, DEC 7, KI 16, KP 31
   localparam [31:0] RESET_SLIP = 32'h0000_1C00;
   localparam [31:0] RESET_NCO_F0 = 32'h0000_0000;
   localparam [31:0] RESET_OUTP = 32'h0000_0002;  // SHIFT 2
@@ -133,7 +133,7 @@ module bnq_csr (
       cfg_pack[BNQ_CFG_SING_EN] = sing[0];
       cfg_pack[BNQ_CFG_SING_THR+:4] = sing[7:4];
       cfg_pack[BNQ_CFG_BPS_P+:2] = cpr[1:0];
-      cfg_pack[BNQ_CFG_BPS_N+:2] = cpr[5:4];
+      cfg_pack[BNQ_CFG_BPS_N+:3] = cpr[6:4];
       cfg_pack[BNQ_CFG_DEC_SHIFT+:4] = cpr[11:8];
       cfg_pack[BNQ_CFG_FD_EN] = cpr[12];
       cfg_pack[BNQ_CFG_FD_BLK+:3] = cpr[18:16];

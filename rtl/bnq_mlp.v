@@ -2,8 +2,8 @@
 module bnq_mlp (
     input  wire         clk,
     input  wire         rst_n,
-    input  wire [179:0] csr_cfg0,
-    input  wire [179:0] csr_cfg1,
+    input  wire [180:0] csr_cfg0,
+    input  wire [180:0] csr_cfg1,
     input  wire [ 50:0] csr_shape0,
     input  wire [ 50:0] csr_shape1,
     input  wire         cpr_valid,

@@ -76,7 +76,7 @@
 
 #define BNQ_REG_CPR 0x003Cu
 #define BNQ_CPR_BPS_P(v) ((v) & 0x3u)
-#define BNQ_CPR_BPS_N(v) (((v) & 0x3u) << 4)
+#define BNQ_CPR_BPS_N(v) (((v) & 0x7u) << 4) /* window of 8 (v + 1) symbols */
 #define BNQ_CPR_DEC_SHIFT(v) (((v) & 0xFu) << 8)
 #define BNQ_CPR_FD_EN (1u << 12)
 #define BNQ_CPR_FD_BLK(v) (((v) & 0x7u) << 16)
@@ -127,6 +127,21 @@
 #define BNQ_SP_OUT 9
 #define BNQ_SP_N 10
 
+/* monitor */
+#define BNQ_REG_MON_CTRL 0x0180u
+#define BNQ_MON_BLK(v) ((v) & 0x7u) /* block of 2^(10 + v) symbols */
+#define BNQ_REG_MON_STATUS 0x0184u
+#define BNQ_MON_SEQ(r) ((r) & 0xFFFFu)
+#define BNQ_MON_VALID (1u << 16)
+#define BNQ_MON_SNAP_DONE (1u << 17)
+#define BNQ_MON_SNAP_WAIT (1u << 18)
+#define BNQ_REG_MON_X 0x0188u
+#define BNQ_REG_MON_Y 0x018Cu
+#define BNQ_MON_SNR(r) ((int)(((r) & 0xFFFFu) ^ 0x8000u) - 0x8000) /* signed, 1/256 dB */
+#define BNQ_MON_EVM(r) (((r) >> 16) & 0xFFFFu) /* 1/65536 */
+#define BNQ_REG_SNAP_U 0x0190u
+#define BNQ_REG_SNAP_THETA 0x0194u
+#define BNQ_REG_SNAP_FREQ 0x0198u
 
 /* taps: filter f (0 XX, 1 XY, 2 YX, 3 YY), tap k */
 #define BNQ_REG_TAP(f, k) (0x0400u + 4u * (16u * (f) + (k)))
@@ -137,5 +152,34 @@
 #define BNQ_REG_BANK(b, w, i) (0x1000u + 0x800u * (b) + 32u * (w) + 4u * (i))
 #define BNQ_BANK_WORDS 64
 #define BNQ_BIAS_BASE 48
+
+/* test-chip build, AXI addresses */
+#define BNQ_TC_PLAY 0x00000u /* beat n at 32 n */
+#define BNQ_TC_CAPT 0x10000u /* word k at 32 k */
+#define BNQ_TC_BEATS 2048u
+#define BNQ_TC_REG_CTRL 0x20000u
+#define BNQ_TC_CTRL_RUN (1u << 0)
+#define BNQ_TC_CTRL_CAPTURE (1u << 1)
+#define BNQ_TC_CTRL_COMPARE (1u << 2)
+#define BNQ_TC_CTRL_RATE(v) (((v) & 0x3u) << 4)
+#define BNQ_TC_CTRL_LOOPS(v) (((v) & 0xFFu) << 8)
+#define BNQ_TC_REG_LEN 0x20004u
+#define BNQ_TC_REG_SKIP 0x20008u
+#define BNQ_TC_REG_STATUS 0x2000Cu
+#define BNQ_TC_STATUS_RUNNING (1u << 0)
+#define BNQ_TC_STATUS_DONE (1u << 1)
+#define BNQ_TC_STATUS_ABORTED (1u << 2)
+#define BNQ_TC_STATUS_REFUSED (1u << 3)
+#define BNQ_TC_STATUS_FULL (1u << 4)
+#define BNQ_TC_STATUS_ROT_X(r) (((r) >> 8) & 0x3u)
+#define BNQ_TC_STATUS_ROT_Y(r) (((r) >> 10) & 0x3u)
+#define BNQ_TC_STATUS_SWAP (1u << 12)
+#define BNQ_TC_REG_ERR_X 0x20010u
+#define BNQ_TC_REG_ERR_Y 0x20014u
+#define BNQ_TC_REG_COUNT 0x20018u
+#define BNQ_TC_REG_CAPT 0x2001Cu
+#define BNQ_TC_REG_SLICE 0x20020u
+#define BNQ_TC_SLICE_SHIFT(v) ((v) & 0xFu)
+#define BNQ_TC_SLICE_FMT(v) (((v) & 0x3u) << 4)
 
 #endif

@@ -27,7 +27,7 @@ void bnq_run_regs(uint32_t regs[BNQ_RUN_REGS], int fmt) {
   regs[4] = cma_r;
   regs[5] = qam ? BNQ_DD_EN | BNQ_DD_HOLD(4) | BNQ_DD_THR(3000) : 0;
   regs[6] = BNQ_SING_THR(14);
-  regs[7] = BNQ_CPR_BPS_P(2) | BNQ_CPR_BPS_N(2) | BNQ_CPR_DEC_SHIFT((unsigned)dec_shift) | BNQ_CPR_FD_EN |
+  regs[7] = BNQ_CPR_BPS_P(2) | BNQ_CPR_BPS_N(3) | BNQ_CPR_DEC_SHIFT((unsigned)dec_shift) | BNQ_CPR_FD_EN |
             BNQ_CPR_FD_BLK(2) | BNQ_CPR_FD_KI(12) | BNQ_CPR_FD_KP(31);
   regs[8] = 0x1C00;
   regs[9] = 0;

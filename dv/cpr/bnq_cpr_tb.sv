@@ -225,7 +225,7 @@ module bnq_cpr_tb;
     cfg[BNQ_CFG_RATE+:2] = (fixed_rate >= 0) ? fixed_rate[1:0] : 2'($urandom_range(2, 0));
     cfg[BNQ_CFG_FMT+:2] = 2'(fmt);
     cfg[BNQ_CFG_BPS_P+:2] = (fixed_p >= 0) ? fixed_p[1:0] : 2'($urandom_range(2, 0));
-    cfg[BNQ_CFG_BPS_N+:2] = (fixed_n >= 0) ? fixed_n[1:0] : 2'($urandom_range(3, 0));
+    cfg[BNQ_CFG_BPS_N+:3] = (fixed_n >= 0) ? fixed_n[2:0] : 3'($urandom_range(7, 0));
     cfg[BNQ_CFG_DEC_SHIFT+:4] = 4'($urandom_range(dec_max, 5));
     // The decision-aided detector of 16QAM and 64QAM is not built yet.
     cfg[BNQ_CFG_FD_EN] = (fmt != 0 && !qam_fd) ?

@@ -18,7 +18,7 @@ cpr_slow_source:
 	$(call sim_test,$@,$(CPR_TB_F),$(BNQ_MODEL_C),bnq_cpr_tb,4,+slots=3000 +gap=70 +fd=1,)
 
 cpr_rate1_n64:
-	$(call sim_test,$@,$(CPR_TB_F),$(BNQ_MODEL_C),bnq_cpr_tb,5,+slots=4000 +rate=2 +n=3 +gap=5,)
+	$(call sim_test,$@,$(CPR_TB_F),$(BNQ_MODEL_C),bnq_cpr_tb,5,+slots=4000 +rate=2 +n=7 +gap=5,)
 
 cpr_rate4_p64:
 	$(call sim_test,$@,$(CPR_TB_F),$(BNQ_MODEL_C),bnq_cpr_tb,6,+slots=4000 +rate=0 +p=2 +epoch=30,)

@@ -288,8 +288,8 @@ module bnq_csr_tb;
     table_regs.push_back('{"DD", 16'h034, RW, 32'h0, 32'hFFFF_00F1});
     table_regs.push_back('{"SING", 16'h038, RW, 32'd14 << 4, 32'h0000_00F1});
     table_regs.push_back('{"CPR", 16'h03C, RW,
-                         32'd31 << 25 | 32'd16 << 20 | 32'd7 << 8 | 32'd2 << 4 | 32'd1,
-                         32'h3FF7_1F33});
+                         32'd31 << 25 | 32'd16 << 20 | 32'd7 << 8 | 32'd3 << 4 | 32'd1,
+                         32'h3FF7_1F73});
     table_regs.push_back('{"SLIP", 16'h040, RW, 32'h1C00, 32'h0000_FFFF});
     table_regs.push_back('{"NCO_F0", 16'h044, RW, 32'h0, 32'h00FF_FFFF});
     table_regs.push_back('{"OUTP", 16'h048, RW, 32'd2, 32'h0000_0303});
@@ -475,7 +475,7 @@ module bnq_csr_tb;
     s[BNQ_CFG_SING_EN] = w[6][0];
     s[BNQ_CFG_SING_THR+:4] = w[6][7:4];
     s[BNQ_CFG_BPS_P+:2] = w[7][1:0];
-    s[BNQ_CFG_BPS_N+:2] = w[7][5:4];
+    s[BNQ_CFG_BPS_N+:3] = w[7][6:4];
     s[BNQ_CFG_DEC_SHIFT+:4] = w[7][11:8];
     s[BNQ_CFG_FD_EN] = w[7][12];
     s[BNQ_CFG_FD_BLK+:3] = w[7][18:16];
@@ -506,7 +506,7 @@ module bnq_csr_tb;
         32'h0000_8000,
         32'h0000_0000,
         32'h0000_00E0,
-        32'h3F00_0721,
+        32'h3F00_0731,
         32'h0000_1C00,
         32'h0000_0000,
         32'h0000_0002

@@ -7,8 +7,8 @@ module bnq_csr_formal (
     input logic [ 15:0] paddr,
     input logic [ 31:0] pwdata,
     input logic         pready,
-    input logic [179:0] csr_cfg0,
-    input logic [179:0] csr_cfg1,
+    input logic [180:0] csr_cfg0,
+    input logic [180:0] csr_cfg1,
     input logic         csr_dp_rst_n,
     input logic         csr_epoch,
     input logic         csr_land_ok,
@@ -24,8 +24,8 @@ module bnq_csr_formal (
     input logic         csr_ctrl_dp_reset_q
 );
 
-  localparam int CfgMlpEn = 173;
-  localparam int CfgMlpBank = 174;
+  localparam int CfgMlpEn = 174;
+  localparam int CfgMlpBank = 175;
 
   // RESET AT THE START
   logic live_q = 1'b0;
@@ -90,8 +90,8 @@ module bnq_csr_formal (
   logic write_bank_q;
 
   wire flip = epoch_q != csr_epoch;
-  wire [179:0] cfg_current = csr_epoch ? csr_cfg1 : csr_cfg0;
-  wire [179:0] cfg_other = csr_epoch ? csr_cfg0 : csr_cfg1;
+  wire [180:0] cfg_current = csr_epoch ? csr_cfg1 : csr_cfg0;
+  wire [180:0] cfg_other = csr_epoch ? csr_cfg0 : csr_cfg1;
   wire dp_release = dp_reset_q && csr_dp_rst_n;
   wire flight_now = dp_release ? cfg_current[CfgMlpEn] : flight_q;
   wire flight_land_now = !dp_release && flight_land_q;

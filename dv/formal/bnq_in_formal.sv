@@ -2,8 +2,8 @@ module bnq_in_formal (
     input logic         clk,
     input logic         rst_n,
     input logic         s_axis_tuser,
-    input logic [179:0] csr_cfg0,
-    input logic [179:0] csr_cfg1,
+    input logic [180:0] csr_cfg0,
+    input logic [180:0] csr_cfg1,
     input logic         csr_epoch,
     input logic [ 15:0] out_time,
     input logic         in_land,
@@ -30,8 +30,8 @@ module bnq_in_formal (
   // settings sets hold still, and the epoch flips only at a landing.
   logic [3:0] next_id_q;
   logic epoch_q;
-  logic [179:0] cfg0_q;
-  logic [179:0] cfg1_q;
+  logic [180:0] cfg0_q;
+  logic [180:0] cfg1_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -38,7 +38,7 @@ void bnq_float_cfg_regs(bnq_float_cfg *cfg, const uint32_t regs[11]) {
   cfg->dd_hold = field(regs[5], 4, 4);
   cfg->dd_thr = field(regs[5], 16, 16);
   cfg->bps_p = 16 << field(regs[7], 0, 2);
-  cfg->bps_n = 8 << field(regs[7], 4, 2);
+  cfg->bps_n = 8 * (field(regs[7], 4, 3) + 1);
   cfg->dec_shift = field(regs[7], 8, 4);
   cfg->fd_en = field(regs[7], 12, 1);
   cfg->fd_blk = field(regs[7], 16, 3);

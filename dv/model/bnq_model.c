@@ -27,7 +27,7 @@ enum { SH_MODE, SH_AGC, SH_AGC_TARGET, SH_EQ, SH_CMA_R, SH_DD, SH_SING, SH_CPR, 
 static const uint32_t shadow_mask[SH_N] = {0x33,       0xFFFF00F1, 0xFFFF, 0x1F1FF71F, 0xFFFFFF, 0xFFFF00F1,
                                            0xF1,       0x3FF71F33, 0xFFFF, 0xFFFFFF,   0x303};
 static const uint32_t shadow_reset[SH_N] = {0x0,        0x01000081, 0x8000, 0x1414000F, 0x8000, 0x0,
-                                            0xE0,       0x3F000721, 0x1C00, 0x0,        0x2};
+                                            0xE0,       0x3F000731, 0x1C00, 0x0,        0x2};
 
 #define SHAPE0_MASK 0x3F3F3F3Fu
 #define SHAPE1_MASK 0x0F7FFFFFu
@@ -132,7 +132,7 @@ static void cfg_from_regs(model_t *m, bnq_cfg *c, int restart) {
   c->sing_en = (int)(r[SH_SING] & 1);
   c->sing_thr = (int)((r[SH_SING] >> 4) & 0xF);
   c->bps_p = (int)(r[SH_CPR] & 3);
-  c->bps_n = (int)((r[SH_CPR] >> 4) & 3);
+  c->bps_n = (int)((r[SH_CPR] >> 4) & 7);
   c->dec_shift = (int)((r[SH_CPR] >> 8) & 0xF);
   c->fd_en = (int)((r[SH_CPR] >> 12) & 1);
   c->fd_blk = (int)((r[SH_CPR] >> 16) & 7);

@@ -118,19 +118,19 @@ void bnq_cfg_from_bits(bnq_cfg *c, const uint32_t *w) {
   c->sing_en = (int)field(w, 104, 1);
   c->sing_thr = (int)field(w, 105, 4);
   c->bps_p = (int)field(w, 109, 2);
-  c->bps_n = (int)field(w, 111, 2);
-  c->dec_shift = (int)field(w, 113, 4);
-  c->fd_en = (int)field(w, 117, 1);
-  c->fd_blk = (int)field(w, 118, 3);
-  c->fd_ki = (int)field(w, 121, 5);
-  c->fd_kp = (int)field(w, 126, 5);
-  c->slip_thr = (int)field(w, 131, 16);
-  c->nco_f0 = (int)((int32_t)(field(w, 147, 24) << 8) >> 8);
-  c->out_shift = (int)field(w, 171, 2);
-  c->mlp_en = (int)field(w, 173, 1);
-  c->mlp_bank = (int)field(w, 174, 1);
-  c->restart = (int)field(w, 175, 1);
-  c->cma_blocks = (int)field(w, 176, 4);
+  c->bps_n = (int)field(w, 111, 3);
+  c->dec_shift = (int)field(w, 114, 4);
+  c->fd_en = (int)field(w, 118, 1);
+  c->fd_blk = (int)field(w, 119, 3);
+  c->fd_ki = (int)field(w, 122, 5);
+  c->fd_kp = (int)field(w, 127, 5);
+  c->slip_thr = (int)field(w, 132, 16);
+  c->nco_f0 = (int)((int32_t)(field(w, 148, 24) << 8) >> 8);
+  c->out_shift = (int)field(w, 172, 2);
+  c->mlp_en = (int)field(w, 174, 1);
+  c->mlp_bank = (int)field(w, 175, 1);
+  c->restart = (int)field(w, 176, 1);
+  c->cma_blocks = (int)field(w, 177, 4);
 }
 
 /* MLP SHAPE */

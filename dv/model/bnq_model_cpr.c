@@ -94,7 +94,7 @@ int bnq_cpr2_step(bnq_eng *e) {
     return 1;
   }
   const bnq_cfg *c = s->cfg;
-  long half = (8L << c->bps_n) / (2 * c->S);
+  long half = (8L * (c->bps_n + 1)) / (2 * c->S);
   if (!bnq_seg_ready(e, s, s->pos + half, e->p_cpr1)) return 0;
 
   /* window of slot sums over the segment */

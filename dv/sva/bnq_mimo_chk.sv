@@ -1,8 +1,8 @@
 module bnq_mimo_chk (
     input logic         clk,
     input logic         rst_n,
-    input logic [179:0] csr_cfg0,
-    input logic [179:0] csr_cfg1,
+    input logic [180:0] csr_cfg0,
+    input logic [180:0] csr_cfg1,
     input logic         in_valid,
     input logic         mimo_take,
     input logic [  7:0] mimo_take_tag,

@@ -537,7 +537,7 @@ module bnq_tb;
     s.cma_r = 32768;
     s.dd = 0;
     s.sing = 14 << 4;
-    s.cpr = 1 | (2 << 4) | (7 << 8) | (1 << 12) | (0 << 16) | (16 << 20) | (31 << 25);
+    s.cpr = 1 | (3 << 4) | (7 << 8) | (1 << 12) | (0 << 16) | (16 << 20) | (31 << 25);
     s.slip = 16'h1C00;
     s.nco_f0 = 0;
     s.outp = 2;
@@ -919,6 +919,9 @@ module bnq_tb;
     if (source != null) bnq_tb_source_free(source);
   end
 
+  `include "bnq_tb_tests_monitor.svh"
+  `include "bnq_tb_tests_counter.svh"
+  `include "bnq_tb_tests_corner.svh"
   `include "bnq_tb_tests.svh"
 
 endmodule

@@ -141,7 +141,7 @@ task automatic test_qam(input int format, input int mode);
   s.eq = 9 | (1 << 4) | (2 << 8) | (13 << 16) | (11 << 24);
   s.dd = 1 | (2 << 4) | (16'h4000 << 16);
   s.sing = 1 | (14 << 4);
-  s.cpr = 2 | (2 << 4) | (dec_shift << 8) | (1 << 12) | (2 << 16) | (16 << 20) | (31 << 25);
+  s.cpr = 2 | (3 << 4) | (dec_shift << 8) | (1 << 12) | (2 << 16) | (16 << 20) | (31 << 25);
   load_bank(1, shape0, small_shape1(0), 8, 64, 1'b0, 1'b0);
   s.outp = outp_value(2, 1'b1, 1);
   start_engine(s);
@@ -330,7 +330,7 @@ task automatic test_saturation();
   new_source(SourceFullScale, BNQ_FMT_QPSK, 127);
   s.agc = 0 | (8 << 4) | (4096 << 16);
   s.eq = 15 | (1 << 4) | (0 << 8) | (0 << 16) | (0 << 24);
-  s.cpr = 1 | (2 << 4) | (7 << 8) | (1 << 12) | (0 << 16) | (0 << 20) | (0 << 25);
+  s.cpr = 1 | (3 << 4) | (7 << 8) | (1 << 12) | (0 << 16) | (0 << 20) | (0 << 25);
   s.nco_f0 = 24'h012345;
   s.outp = outp_value(0, 1'b1, 1);
   for (int f = 0; f < 4; f++)
@@ -420,7 +420,7 @@ endtask
 // DRAIN AFTER TLAST
 task automatic test_drain();
   settings_t s = default_settings(BNQ_RATE_1, 15);
-  s.cpr = (s.cpr & ~32'h30) | (3 << 4);
+  s.cpr = (s.cpr & ~32'h70) | (7 << 4);
   start_engine(s);
   gap_kind = GapModeRate;
   for (int i = 0; i < 3; i++) begin
@@ -554,7 +554,7 @@ endtask
 // BACK-TO-BACK STREAMS
 task automatic test_review_streams();
   settings_t s = default_settings(BNQ_RATE_4, 15);
-  s.cpr = (s.cpr & ~32'h30) | (3 << 4);
+  s.cpr = (s.cpr & ~32'h70) | (7 << 4);
   start_engine(s);
   for (int i = 0; i < 4; i++) send_stream(32, -1, 0);
   send_stream(32, -1, 0);
@@ -581,8 +581,14 @@ task automatic run_test();
     "review_replace": test_review_replace();
     "review_streams": test_review_streams();
     default: begin
-      fail({"unknown test ", test_name});
-      finish_test(0);
+      bit found;
+      run_monitor_test(found);
+      if (!found) run_counter_test(found);
+      if (!found) run_corner_test(found);
+      if (!found) begin
+        fail({"unknown test ", test_name});
+        finish_test(0);
+      end
     end
   endcase
 endtask

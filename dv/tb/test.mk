@@ -93,3 +93,6 @@ tb_verilator:
 		echo "$@: exit $$status, see $(TB_VL_DIR)/build.log and sim.log"; \
 		exit 1; \
 	fi
+
+# Further top-level tests, one fragment per test group.
+include $(sort $(wildcard dv/tb/tests_*.mk))

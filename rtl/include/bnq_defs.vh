@@ -82,20 +82,20 @@ localparam BNQ_CFG_CMA_R = 80;  // 24
 localparam BNQ_CFG_SING_EN = 104;  // 1
 localparam BNQ_CFG_SING_THR = 105;  // 4
 localparam BNQ_CFG_BPS_P = 109;  // 2
-localparam BNQ_CFG_BPS_N = 111;  // 2
-localparam BNQ_CFG_DEC_SHIFT = 113;  // 4
-localparam BNQ_CFG_FD_EN = 117;  // 1
-localparam BNQ_CFG_FD_BLK = 118;  // 3, block = 2^(value + 5) slots
-localparam BNQ_CFG_FD_KI = 121;  // 5
-localparam BNQ_CFG_FD_KP = 126;  // 5
-localparam BNQ_CFG_SLIP_THR = 131;  // 16
-localparam BNQ_CFG_NCO_F0 = 147;  // 24
-localparam BNQ_CFG_OUT_SHIFT = 171;  // 2
-localparam BNQ_CFG_MLP_EN = 173;  // 1
-localparam BNQ_CFG_MLP_BANK = 174;  // 1
-localparam BNQ_CFG_RESTART = 175;  // 1
-localparam BNQ_CFG_CMA_BLOCKS = 176;  // 4
-localparam BNQ_CFG_W = 180;
+localparam BNQ_CFG_BPS_N = 111;  // 3, window of 8 (value + 1) symbols
+localparam BNQ_CFG_DEC_SHIFT = 114;  // 4
+localparam BNQ_CFG_FD_EN = 118;  // 1
+localparam BNQ_CFG_FD_BLK = 119;  // 3, block = 2^(value + 5) slots
+localparam BNQ_CFG_FD_KI = 122;  // 5
+localparam BNQ_CFG_FD_KP = 127;  // 5
+localparam BNQ_CFG_SLIP_THR = 132;  // 16
+localparam BNQ_CFG_NCO_F0 = 148;  // 24
+localparam BNQ_CFG_OUT_SHIFT = 172;  // 2
+localparam BNQ_CFG_MLP_EN = 174;  // 1
+localparam BNQ_CFG_MLP_BANK = 175;  // 1
+localparam BNQ_CFG_RESTART = 176;  // 1
+localparam BNQ_CFG_CMA_BLOCKS = 177;  // 4
+localparam BNQ_CFG_W = 181;
 
 // MLP SHAPE DESCRIPTOR (one per bank, from SHAPE0 to SHAPE2)
 localparam BNQ_SHP_WIN = 0;  // 4, window W

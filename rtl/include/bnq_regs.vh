@@ -69,6 +69,19 @@ localparam [15:0] BNQ_REG_CNT_BEATS_IN = 16'h0118;
 localparam [15:0] BNQ_REG_CNT_BEATS_OUT = 16'h011C;
 localparam [15:0] BNQ_REG_CNT_SAT = 16'h0120;  // ten counters, BNQ_SP_ order
 
+// MONITOR
+localparam [15:0] BNQ_REG_MON_CTRL = 16'h0180;
+localparam [15:0] BNQ_REG_MON_STATUS = 16'h0184;
+localparam [15:0] BNQ_REG_MON_X = 16'h0188;
+localparam [15:0] BNQ_REG_MON_Y = 16'h018C;
+localparam [15:0] BNQ_REG_SNAP_U = 16'h0190;
+localparam [15:0] BNQ_REG_SNAP_THETA = 16'h0194;
+localparam [15:0] BNQ_REG_SNAP_FREQ = 16'h0198;
+
+localparam BNQ_MON_BLK_W = 3;
+localparam BNQ_MON_STATUS_VALID = 16;
+localparam BNQ_MON_STATUS_SNAP_DONE = 17;
+localparam BNQ_MON_STATUS_SNAP_WAIT = 18;
 
 // TAPS AND BANKS
 localparam [15:0] BNQ_REG_TAPS = 16'h0400;  // shadow taps, filter f tap k at 4 * (16 f + k)

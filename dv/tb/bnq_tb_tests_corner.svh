@@ -1,0 +1,8 @@
+// PARAMETER RANGE AND CORNER CASES
+
+task automatic run_corner_test(output bit found);
+  found = 1;
+  case (test_name)
+    default: found = 0;
+  endcase
+endtask
