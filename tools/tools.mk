@@ -12,9 +12,12 @@ ASAP7_MACRO_LIBS = $(foreach macro,$(ASAP7_MACROS),$(ASAP7_LIB_DIR)/$(macro).lib
 
 # SIMULATION
 # C include folders go in SIM_FLAGS as --c-include DIR, and defines as +define+NAME=VALUE.
+# Each run keeps to one simulation thread and one build thread. The tests run several at once, and the
+# simulator's default threads then spend about twice the CPU time on the same run.
 # $(call SIM_RUN,file list,C sources,top,seed,plusargs,random start modules)
 SIM_FLAGS ?=
-SIM_RUN = poppy sim --timescale 1ns/1ps $(SIM_FLAGS) -f $(1) $(2) --top $(3) --seed $(4) \
+SIM_THREADS ?= --threads 1 --build-threads 1
+SIM_RUN = poppy sim --timescale 1ns/1ps $(SIM_THREADS) $(SIM_FLAGS) -f $(1) $(2) --top $(3) --seed $(4) \
 	$(if $(strip $(6)),--two-state=random:$(4) $(addprefix --two-state-module ,$(6))) $(5)
 
 # SYNTHESIS LINT
