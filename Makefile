@@ -5,6 +5,8 @@ NPROC := $(shell nproc)
 TEST_JOBS := $(shell n=$$(nproc); echo $$(( n < 6 ? n : 6 )))
 TOP ?= bnq_top
 STREAM_F ?= rtl/bnq_stream.f
+TEST_CHIP_TOP := bnq_tc_top
+TEST_CHIP_F := rtl/bnq_tc.f
 MACROS_F := rtl/bnq_macros.f
 WAIVERS := rtl/lint/waivers.vlt
 SDC := syn/bnq.sdc
@@ -21,13 +23,21 @@ ALL_TESTS := $(UNIT_TESTS) $(TOP_TESTS)
 all: lint elab test
 
 # LINT
+# lint and elab check TOP and, unless TOP is already the test chip, the test-chip build as well.
+# $(call lint_top,top,file list)
+define lint_top
+	verilator --lint-only -Wall --top-module $(1) $(WAIVERS) -f $(MACROS_F) -f $(2)
+	slang --top $(1) -Wextra -Werror -f $(MACROS_F) -f $(2)
+endef
+
 lint:
-	verilator --lint-only -Wall --top-module $(TOP) $(WAIVERS) -f $(MACROS_F) -f $(STREAM_F)
-	slang --top $(TOP) -Wextra -Werror -f $(MACROS_F) -f $(STREAM_F)
+	$(call lint_top,$(TOP),$(STREAM_F))
+	$(if $(filter $(TEST_CHIP_TOP),$(TOP)),,$(call lint_top,$(TEST_CHIP_TOP),$(TEST_CHIP_F)))
 
 # SYNTHESIS LINT
 elab:
 	$(call SYN_LINT,$(TOP),$(STREAM_F))
+	$(if $(filter $(TEST_CHIP_TOP),$(TOP)),,$(call SYN_LINT,$(TEST_CHIP_TOP),$(TEST_CHIP_F)))
 
 # SYNTHESIS
 synth:

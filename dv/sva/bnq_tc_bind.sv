@@ -1,0 +1,82 @@
+bind bnq_tc_axi bnq_tc_axi_chk u_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .s_axi_awid   (s_axi_awid),
+    .s_axi_awlen  (s_axi_awlen),
+    .s_axi_awvalid(s_axi_awvalid),
+    .s_axi_awready(s_axi_awready),
+    .s_axi_wlast  (s_axi_wlast),
+    .s_axi_wvalid (s_axi_wvalid),
+    .s_axi_wready (s_axi_wready),
+    .s_axi_bid    (s_axi_bid),
+    .s_axi_bresp  (s_axi_bresp),
+    .s_axi_bvalid (s_axi_bvalid),
+    .s_axi_bready (s_axi_bready),
+    .s_axi_arid   (s_axi_arid),
+    .s_axi_arlen  (s_axi_arlen),
+    .s_axi_arvalid(s_axi_arvalid),
+    .s_axi_arready(s_axi_arready),
+    .s_axi_rid    (s_axi_rid),
+    .s_axi_rdata  (s_axi_rdata),
+    .s_axi_rresp  (s_axi_rresp),
+    .s_axi_rlast  (s_axi_rlast),
+    .s_axi_rvalid (s_axi_rvalid),
+    .s_axi_rready (s_axi_rready),
+    .tc_play_ce   (tc_play_ce),
+    .tc_capt_ce   (tc_capt_ce),
+    .tc_play_busy (tc_play_busy),
+    .tc_capt_busy (tc_capt_busy),
+    .tc_play_idle (tc_play_idle),
+    .tc_capt_idle (tc_capt_idle),
+    .tc_reg_wr    (tc_reg_wr),
+    .tc_reg_rd    (tc_reg_rd),
+    .tc_reg_addr  (tc_reg_addr)
+);
+
+bind bnq_tc_ctrl bnq_tc_ctrl_chk u_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .tc_play_busy  (tc_play_busy),
+    .tc_capt_busy  (tc_capt_busy),
+    .tc_run_start  (tc_run_start),
+    .tc_run_abort  (tc_run_abort),
+    .tc_len        (tc_len),
+    .tc_loops      (tc_loops),
+    .tc_rate       (tc_rate),
+    .tc_capture    (tc_capture),
+    .tc_compare    (tc_compare),
+    .tc_skip       (tc_skip),
+    .tc_slice_shift(tc_slice_shift),
+    .tc_slice_fmt  (tc_slice_fmt)
+);
+
+bind bnq_tc_play bnq_tc_play_chk u_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .tc_run_start  (tc_run_start),
+    .tc_run_abort  (tc_run_abort),
+    .tc_rate       (tc_rate),
+    .tc_play_ce    (tc_play_ce),
+    .tc_issuing_q  (tc_issuing_q),
+    .tc_play_tvalid(tc_play_tvalid),
+    .tc_play_first (tc_play_first),
+    .tc_play_last  (tc_play_last)
+);
+
+bind bnq_tc_cap bnq_tc_cap_chk u_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .tc_capt_ce    (tc_capt_ce),
+    .tc_own_q      (tc_own_q),
+    .tc_write_s1   (tc_write_s1),
+    .tc_clear      (tc_clear),
+    .tc_cap_done   (tc_cap_done),
+    .tc_ref_pop    (tc_ref_pop),
+    .tc_ref_read_s2(tc_ref_read_s2),
+    .tc_ref_held_q (tc_ref_held_q),
+    .tc_stored_q   (tc_stored_q),
+    .tc_err_x      (tc_err_x),
+    .tc_err_y      (tc_err_y),
+    .tc_count      (tc_count),
+    .tc_capt       (tc_capt)
+);

@@ -1,0 +1,11 @@
+UNIT_TESTS += tcunit_seed1 tcunit_seed2 tcunit_random_start
+
+tcunit_seed1:
+	$(call sim_test,$@,dv/tcunit/tb.f,,bnq_tcunit_tb,1,,)
+
+tcunit_seed2:
+	$(call sim_test,$@,dv/tcunit/tb.f,,bnq_tcunit_tb,2,,)
+
+# Every flop of the test-chip units starts from a random value.
+tcunit_random_start:
+	$(call sim_test,$@,dv/tcunit/tb.f,,bnq_tcunit_tb,3,,bnq_tc_ctrl bnq_tc_play bnq_tc_cap bnq_tc_cmp bnq_ram_sp)
