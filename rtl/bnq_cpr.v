@@ -16,7 +16,12 @@ module bnq_cpr (
     cpr_fb_ref,
     cpr_sat_nco,
     cpr_sat_out,
-    cpr_sat_loop
+    cpr_sat_loop,
+    cpr_snap_nco,
+    cpr_snap_theta,
+    cpr_snap_freq,
+    cpr_snap_unw,
+    cpr_snap_u
 );
 
   `include "bnq_defs.vh"
@@ -41,6 +46,11 @@ module bnq_cpr (
   output wire [BNQ_SAT_CNT_W-1:0] cpr_sat_nco;
   output wire [BNQ_SAT_CNT_W-1:0] cpr_sat_out;
   output wire [BNQ_SAT_CNT_W-1:0] cpr_sat_loop;
+  output wire cpr_snap_nco;
+  output wire [BNQ_NCO_W-1:0] cpr_snap_theta;
+  output wire [BNQ_NCO_W-1:0] cpr_snap_freq;
+  output wire cpr_snap_unw;
+  output wire [BNQ_POLS*BNQ_PHASE_W-1:0] cpr_snap_u;
 
   // NCO
   wire                            nco_valid;
@@ -110,7 +120,10 @@ module bnq_cpr (
       .nco_blk_last   (nco_blk_last),
       .nco_gen        (nco_gen),
       .nco_blk_num_out(nco_blk_num),
-      .nco_sat        (cpr_sat_nco)
+      .nco_sat        (cpr_sat_nco),
+      .nco_snap       (cpr_snap_nco),
+      .nco_snap_theta (cpr_snap_theta),
+      .nco_snap_freq  (cpr_snap_freq)
   );
 
   // Per-slot loop context, kept with the slot for the decision-aided detector.
@@ -214,7 +227,9 @@ module bnq_cpr (
       .da_tag       (da_tag),
       .da_sym       (da_sym),
       .da_ref       (da_ref),
-      .da_loop      (da_loop)
+      .da_loop      (da_loop),
+      .unw_snap     (cpr_snap_unw),
+      .unw_snap_u   (cpr_snap_u)
   );
 
 endmodule

@@ -21,7 +21,10 @@ module bnq_cpr_nco (
     nco_blk_last,
     nco_gen,
     nco_blk_num_out,
-    nco_sat
+    nco_sat,
+    nco_snap,
+    nco_snap_theta,
+    nco_snap_freq
 );
 
   `include "bnq_defs.vh"
@@ -48,6 +51,9 @@ module bnq_cpr_nco (
   output wire nco_gen;
   output wire [1:0] nco_blk_num_out;
   output wire [BNQ_SAT_CNT_W-1:0] nco_sat;
+  output wire nco_snap;  // theta and F of the snapshot slot
+  output wire [BNQ_NCO_W-1:0] nco_snap_theta;
+  output wire [BNQ_NCO_W-1:0] nco_snap_freq;
 
   `include "bnq_trig.vh"
 
@@ -205,6 +211,10 @@ module bnq_cpr_nco (
     s1_theta_q <= nco_theta_now;
     s1_freq_q  <= nco_freq_now;
   end
+
+  assign nco_snap = s1_valid_q & s1_tag_q[BNQ_TAG_SNAP];
+  assign nco_snap_theta = s1_theta_q;
+  assign nco_snap_freq = s1_freq_q;
 
   // STAGE 2: LANE PHASES
   reg                       s2_valid_q;

@@ -1,686 +1,242 @@
 // APB register file with shadow settings, commit control and error reporting.
 module bnq_csr (
-    input  wire          clk,
-    input  wire          rst_n,
-    // APB
-    input  wire          psel,
-    input  wire          penable,
-    input  wire          pwrite,
-    input  wire [  15:0] paddr,
-    input  wire [  31:0] pwdata,
-    output wire [  31:0] prdata,
-    output wire          pready,
-    output wire          pslverr,
-    output wire          irq,
-    // SETTINGS
-    output wire [ 180:0] csr_cfg0,
-    output wire [ 180:0] csr_cfg1,
-    output wire [  50:0] csr_shape0,
-    output wire [  50:0] csr_shape1,
-    output wire [1439:0] csr_taps,
-    output wire          csr_enable,
-    output wire          csr_dp_rst_n,
-    output wire          csr_epoch,
-    output wire          csr_land_ok,
-    output wire          csr_cnt_clear,
-    // WEIGHT BANKS
-    output wire          csr_wm_req,
-    output wire          csr_wm_write,
-    output wire [  11:0] csr_wm_addr,
-    output wire [  31:0] csr_wm_wdata,
-    input  wire          wm_ack,
-    input  wire [  31:0] wm_rdata,
-    // MONITOR
-    output wire [   7:0] csr_mon_addr,
-    input  wire [  31:0] mon_rdata,
-    // EVENTS AND STATUS
-    input  wire          in_land,
-    input  wire          in_fresh,
-    input  wire          in_overrun,
-    input  wire          in_short,
-    input  wire          out_late,
-    input  wire          out_epoch_done,
-    input  wire          mon_slip_evt,
-    input  wire          adapt_sing,
-    input  wire          adapt_dd,
-    input  wire          mon_sat_evt,
-    input  wire          mlp_loaded,
-    input  wire          mlp_bank
+    clk,
+    rst_n,
+    psel,
+    penable,
+    pwrite,
+    paddr,
+    pwdata,
+    prdata,
+    pready,
+    pslverr,
+    irq,
+    csr_cfg0,
+    csr_cfg1,
+    csr_shape0,
+    csr_shape1,
+    csr_taps,
+    csr_enable,
+    csr_dp_rst_n,
+    csr_epoch,
+    csr_land_ok,
+    csr_cnt_clear,
+    csr_snap,
+    csr_wm_req,
+    csr_wm_write,
+    csr_wm_addr,
+    csr_wm_wdata,
+    wm_ack,
+    wm_rdata,
+    csr_mon_addr,
+    csr_mon_write,
+    csr_mon_wdata,
+    csr_tap_word,
+    mon_rdata,
+    est_rdata,
+    snap_rdata,
+    snap_tap_rdata,
+    in_land,
+    in_fresh,
+    in_overrun,
+    in_short,
+    out_late,
+    out_epoch_done,
+    mon_slip_evt,
+    adapt_sing,
+    adapt_dd,
+    mon_sat_evt,
+    mlp_loaded,
+    mlp_bank
 );
 
   `include "bnq_defs.vh"
   `include "bnq_regs.vh"
 
-  // ACCESS KINDS
-  localparam KIND_W = 3;
-  localparam [KIND_W-1:0] KIND_NONE = 3'd0;  // unmapped
-  localparam [KIND_W-1:0] KIND_LOCAL = 3'd1;  // control, shadow and shape registers
-  localparam [KIND_W-1:0] KIND_TAP = 3'd2;
-  localparam [KIND_W-1:0] KIND_MON = 3'd4;
-  localparam [KIND_W-1:0] KIND_BANK = 3'd5;
-
   localparam WORD_W = BNQ_APB_ADDR_W - 2;
   localparam [WORD_W-1:0] MON_BASE_WORD = BNQ_REG_CNT_OVERRUN[BNQ_APB_ADDR_W-1:2];
-  localparam [1:0] COMMIT_LAST_STEP = 2'd2;  // check pipeline depth minus one
-  localparam [WORD_W-1:0] WORD_SHAPE0_B0 = BNQ_REG_SHAPE0[15:2];
-  localparam [WORD_W-1:0] WORD_SHAPE1_B0 = BNQ_REG_SHAPE1[15:2];
-  localparam [WORD_W-1:0] WORD_SHAPE0_B1 = WORD_SHAPE0_B0 + BNQ_REG_SHAPE_STRIDE[15:2];
-  localparam [WORD_W-1:0] WORD_SHAPE1_B1 = WORD_SHAPE1_B0 + BNQ_REG_SHAPE_STRIDE[15:2];
-  localparam [WORD_W-1:0] WORD_SAT_END = BNQ_REG_CNT_SAT[15:2] + BNQ_SP_N[WORD_W-1:0];
 
-  // FIELD MASKS AND RESET VALUES
-  localparam [31:0] MASK_MODE = 32'h0000_0033;
-  localparam [31:0] MASK_AGC = 32'hFFFF_00F1;
-  localparam [31:0] MASK_AGC_TARGET = 32'h0000_FFFF;
-  localparam [31:0] MASK_EQ = 32'h1F1F_F71F;
-  localparam [31:0] MASK_CMA_R = 32'h00FF_FFFF;
-  localparam [31:0] MASK_DD = 32'hFFFF_00F1;
-  localparam [31:0] MASK_SING = 32'h0000_00F1;
-  localparam [31:0] MASK_CPR = 32'h3FF7_1F73;
-  localparam [31:0] MASK_SLIP = 32'h0000_FFFF;
-  localparam [31:0] MASK_NCO_F0 = 32'h00FF_FFFF;
-  localparam [31:0] MASK_OUTP = 32'h0000_0303;
-  localparam [31:0] MASK_SHAPE0 = 32'h3F3F_3F3F;
-  localparam [31:0] MASK_SHAPE1 = 32'h0F7F_FFFF;
+  input wire clk;
+  input wire rst_n;
 
-  localparam [31:0] RESET_MODE = 32'h0000_0000;
-  localparam [31:0] RESET_AGC = 32'h0100_0081;  // EN 1, SHIFT 8, INIT 256
-  localparam [31:0] RESET_AGC_TARGET = 32'h0000_8000;
-  localparam [31:0] RESET_EQ = 32'h1414_000F;  // NTAPS 15, MU_CMA 20, MU_DD 20
-  localparam [31:0] RESET_CMA_R = 32'h0000_8000;
-  localparam [31:0] RESET_DD = 32'h0000_0000;
-  localparam [31:0] RESET_SING = 32'h0000_00E0;  // THR 14
-  localparam [31:0] RESET_CPR = 32'h3F00_0731;  // P 1, N 3, DEC 7, KI 16, KP 31
-  localparam [31:0] RESET_SLIP = 32'h0000_1C00;
-  localparam [31:0] RESET_NCO_F0 = 32'h0000_0000;
-  localparam [31:0] RESET_OUTP = 32'h0000_0002;  // SHIFT 2
+  // APB
+  input wire psel;
+  input wire penable;
+  input wire pwrite;
+  input wire [BNQ_APB_ADDR_W-1:0] paddr;
+  input wire [31:0] pwdata;
+  output wire [31:0] prdata;
+  output wire pready;
+  output wire pslverr;
+  output wire irq;
 
-  localparam TAP_REG_W = 2 * BNQ_TAP_W;
-  localparam [BNQ_TAP_W-1:0] TAP_UNITY = 12'd1024;
+  // SETTINGS
+  output wire [BNQ_CFG_W-1:0] csr_cfg0;
+  output wire [BNQ_CFG_W-1:0] csr_cfg1;
+  output wire [BNQ_SHP_W-1:0] csr_shape0;
+  output wire [BNQ_SHP_W-1:0] csr_shape1;
+  output wire [BNQ_TAPS_W-1:0] csr_taps;
+  output wire csr_enable;
+  output wire csr_dp_rst_n;
+  output wire csr_epoch;
+  output wire csr_land_ok;
+  output wire csr_cnt_clear;
+  output wire csr_snap;
 
-  // SETTINGS SET PACKING
-  function [BNQ_CFG_W-1:0] cfg_pack;
-    input [31:0] mode;
-    input [31:0] agc;
-    input [31:0] agc_target;
-    input [31:0] eq;
-    input [31:0] cma_r;
-    input [31:0] dd;
-    input [31:0] sing;
-    input [31:0] cpr;
-    input [31:0] slip;
-    input [31:0] nco_f0;
-    input [31:0] outp;
-    input restart;
-    begin
-      cfg_pack = {BNQ_CFG_W{1'b0}};
-      cfg_pack[BNQ_CFG_RATE+:2] = mode[1:0];
-      cfg_pack[BNQ_CFG_FMT+:2] = mode[5:4];
-      cfg_pack[BNQ_CFG_AGC_EN] = agc[0];
-      cfg_pack[BNQ_CFG_AGC_SHIFT+:4] = agc[7:4];
-      cfg_pack[BNQ_CFG_AGC_INIT+:16] = agc[31:16];
-      cfg_pack[BNQ_CFG_AGC_TARGET+:16] = agc_target[15:0];
-      cfg_pack[BNQ_CFG_NTAPS+:4] = eq[3:0];
-      cfg_pack[BNQ_CFG_ADAPT_EN] = eq[4];
-      cfg_pack[BNQ_CFG_ADAPT_BLK+:3] = eq[10:8];
-      cfg_pack[BNQ_CFG_CMA_BLOCKS+:4] = eq[15:12];
-      cfg_pack[BNQ_CFG_MU_CMA+:5] = eq[20:16];
-      cfg_pack[BNQ_CFG_MU_DD+:5] = eq[28:24];
-      cfg_pack[BNQ_CFG_DD_EN] = dd[0];
-      cfg_pack[BNQ_CFG_DD_HOLD+:4] = dd[7:4];
-      cfg_pack[BNQ_CFG_DD_THR+:16] = dd[31:16];
-      cfg_pack[BNQ_CFG_CMA_R+:24] = cma_r[23:0];
-      cfg_pack[BNQ_CFG_SING_EN] = sing[0];
-      cfg_pack[BNQ_CFG_SING_THR+:4] = sing[7:4];
-      cfg_pack[BNQ_CFG_BPS_P+:2] = cpr[1:0];
-      cfg_pack[BNQ_CFG_BPS_N+:3] = cpr[6:4];
-      cfg_pack[BNQ_CFG_DEC_SHIFT+:4] = cpr[11:8];
-      cfg_pack[BNQ_CFG_FD_EN] = cpr[12];
-      cfg_pack[BNQ_CFG_FD_BLK+:3] = cpr[18:16];
-      cfg_pack[BNQ_CFG_FD_KI+:5] = cpr[24:20];
-      cfg_pack[BNQ_CFG_FD_KP+:5] = cpr[29:25];
-      cfg_pack[BNQ_CFG_SLIP_THR+:16] = slip[15:0];
-      cfg_pack[BNQ_CFG_NCO_F0+:24] = nco_f0[23:0];
-      cfg_pack[BNQ_CFG_OUT_SHIFT+:2] = outp[1:0];
-      cfg_pack[BNQ_CFG_MLP_EN] = outp[8];
-      cfg_pack[BNQ_CFG_MLP_BANK] = outp[9];
-      cfg_pack[BNQ_CFG_RESTART] = restart;
-    end
-  endfunction
+  // WEIGHT BANKS
+  output wire csr_wm_req;
+  output wire csr_wm_write;
+  output wire [11:0] csr_wm_addr;
+  output wire [31:0] csr_wm_wdata;
+  input wire wm_ack;
+  input wire [31:0] wm_rdata;
 
-  // SHAPE DESCRIPTOR PACKING
-  function [BNQ_SHP_W-1:0] shape_pack;
-    input [31:0] shape0;
-    input [31:0] shape1;
-    begin
-      shape_pack = {BNQ_SHP_W{1'b0}};
-      shape_pack[BNQ_SHP_WIN+:4] = shape0[3:0];
-      shape_pack[BNQ_SHP_NL+:2] = shape0[5:4];
-      shape_pack[BNQ_SHP_H1+:6] = shape0[13:8];
-      shape_pack[BNQ_SHP_H2+:6] = shape0[21:16];
-      shape_pack[BNQ_SHP_H3+:6] = shape0[29:24];
-      shape_pack[BNQ_SHP_SH1+:5] = shape1[4:0];
-      shape_pack[BNQ_SHP_SH2+:5] = shape1[9:5];
-      shape_pack[BNQ_SHP_SH3+:5] = shape1[14:10];
-      shape_pack[BNQ_SHP_SHO+:5] = shape1[19:15];
-      shape_pack[BNQ_SHP_ACT+:3] = shape1[22:20];
-      shape_pack[BNQ_SHP_INSH+:4] = shape1[27:24];
-    end
-  endfunction
+  // MONITOR
+  output wire [7:0] csr_mon_addr;
+  output wire csr_mon_write;
+  output wire [BNQ_MON_BLK_W-1:0] csr_mon_wdata;
+  output wire [5:0] csr_tap_word;
+  input wire [31:0] mon_rdata;
+  input wire [31:0] est_rdata;
+  input wire [31:0] snap_rdata;
+  input wire [31:0] snap_tap_rdata;
 
-  localparam [BNQ_CFG_W-1:0] RESET_CFG = cfg_pack(
-      RESET_MODE,
-      RESET_AGC,
-      RESET_AGC_TARGET,
-      RESET_EQ,
-      RESET_CMA_R,
-      RESET_DD,
-      RESET_SING,
-      RESET_CPR,
-      RESET_SLIP,
-      RESET_NCO_F0,
-      RESET_OUTP,
-      1'b0
-  );
+  // EVENTS AND STATUS
+  input wire in_land;
+  input wire in_fresh;
+  input wire in_overrun;
+  input wire in_short;
+  input wire out_late;
+  input wire out_epoch_done;
+  input wire mon_slip_evt;
+  input wire adapt_sing;
+  input wire adapt_dd;
+  input wire mon_sat_evt;
+  input wire mlp_loaded;
+  input wire mlp_bank;
 
-  // ADDRESS DECODE
-  wire [WORD_W-1:0] csr_word = paddr[BNQ_APB_ADDR_W-1:2];
-  wire [7:0] csr_page = paddr[15:8];
-  wire [3:0] csr_page_tap = paddr[5:2];
-
-  reg csr_local_hit;
-  always @(*) begin
-    case (paddr[15:2])
-      BNQ_REG_ID[15:2], BNQ_REG_CTRL[15:2], BNQ_REG_COMMIT[15:2], BNQ_REG_STATUS[15:2],
-      BNQ_REG_ERR[15:2], BNQ_REG_IRQ_EN[15:2], BNQ_REG_LATENCY[15:2], BNQ_REG_MODE[15:2],
-      BNQ_REG_AGC[15:2], BNQ_REG_AGC_TARGET[15:2], BNQ_REG_EQ[15:2], BNQ_REG_CMA_R[15:2],
-      BNQ_REG_DD[15:2], BNQ_REG_SING[15:2], BNQ_REG_CPR[15:2], BNQ_REG_SLIP[15:2],
-      BNQ_REG_NCO_F0[15:2], BNQ_REG_OUTP[15:2], WORD_SHAPE0_B0, WORD_SHAPE1_B0, WORD_SHAPE0_B1,
-      WORD_SHAPE1_B1:
-      csr_local_hit = 1'b1;
-      default: csr_local_hit = 1'b0;
-    endcase
-  end
-
-  wire csr_mon_hit = (csr_word >= MON_BASE_WORD) && (csr_word < WORD_SAT_END);
-  wire csr_tap_slot = csr_page_tap != 4'd15;
-  wire csr_tap_hit = (csr_page == BNQ_REG_TAPS[15:8]) && csr_tap_slot;
-  wire csr_bank_hit = paddr[15:12] == BNQ_REG_BANK0[15:12];
-
-  reg [KIND_W-1:0] csr_kind;
-  always @(*) begin
-    if (csr_local_hit) csr_kind = KIND_LOCAL;
-    else if (csr_mon_hit) csr_kind = KIND_MON;
-    else if (csr_tap_hit) csr_kind = KIND_TAP;
-    else if (csr_bank_hit) csr_kind = KIND_BANK;
-    else csr_kind = KIND_NONE;
-  end
-
-  // TRANSFER STATE
-  // The address is decoded in the setup phase, or in the first access cycle
-  // when the setup phase fell inside the reset.
-  reg csr_apb_valid_q;
-  reg csr_apb_write_q;
-  reg [KIND_W-1:0] csr_apb_kind_q;
-  reg [WORD_W-1:0] csr_apb_word_q;
-  reg [1:0] csr_apb_step_q;
-  reg csr_apb_done_q;
-  reg csr_apb_err_q;
-  reg [31:0] csr_prdata_q;
-  reg csr_wm_req_q;
-  reg csr_wm_write_q;
-  reg csr_wm_wait_q;
-  reg [11:0] csr_wm_addr_q;
-  reg [31:0] csr_wm_wdata_q;
-
-  wire csr_capture = psel && !csr_apb_valid_q;
-  wire csr_access = psel && penable && csr_apb_valid_q;
-  wire csr_first = csr_access && (csr_apb_step_q == 2'd0) && !csr_apb_done_q;
-
-  // SHADOW AND CONTROL STATE
-  reg csr_ctrl_enable_q;
-  reg csr_ctrl_dp_reset_q;
-  reg csr_ctrl_snap_q;
-  reg csr_cnt_clear_q;
-  reg csr_dp_rst_n_q;
-  reg [BNQ_ERR_BITS-1:0] csr_err_q;
-  reg [BNQ_ERR_BITS-1:0] csr_irq_en_q;
-  reg [31:0] csr_mode_q;
-  reg [31:0] csr_agc_q;
-  reg [31:0] csr_agc_target_q;
-  reg [31:0] csr_eq_q;
-  reg [31:0] csr_cma_r_q;
-  reg [31:0] csr_dd_q;
-  reg [31:0] csr_sing_q;
-  reg [31:0] csr_cpr_q;
-  reg [31:0] csr_slip_q;
-  reg [31:0] csr_nco_f0_q;
-  reg [31:0] csr_outp_q;
-  wire [63:0] csr_shape0_words;  // bank b at 32 b
-  wire [63:0] csr_shape1_words;
-
-  // EPOCH STATE
-  reg [BNQ_CFG_W-1:0] csr_cfg0_q;
-  reg [BNQ_CFG_W-1:0] csr_cfg1_q;
-  reg csr_epoch_q;
-  reg csr_pending_q;
-  reg csr_flight_q;  // epoch change or datapath-reset reload not yet out
-  reg csr_flight_land_q;  // the flight is a landed epoch change
-  reg csr_done_skip_q;  // the next epoch done belongs to the first slot after a reset
-
-  wire csr_busy = csr_pending_q || csr_flight_q;
-  wire [BNQ_CFG_W-1:0] csr_cfg_current = csr_epoch_q ? csr_cfg1_q : csr_cfg0_q;
-  wire [BNQ_CFG_W-1:0] csr_cfg_other = csr_epoch_q ? csr_cfg0_q : csr_cfg1_q;
-  wire csr_current_mlp_en = csr_cfg_current[BNQ_CFG_MLP_EN];
-
-  // BANK LOCKS
-  // While a change is pending or in flight, the banks of both sets stay locked.
-  wire [1:0] csr_bank_lock;
-  genvar bank;
-  generate
-    for (bank = 0; bank < 2; bank = bank + 1) begin : g_lock
-      localparam [0:0] BANK_ID = bank;
-      assign csr_bank_lock[bank] =
-          (csr_current_mlp_en && (csr_cfg_current[BNQ_CFG_MLP_BANK] == BANK_ID)) ||
-          ((csr_pending_q || csr_flight_land_q) && csr_cfg_other[BNQ_CFG_MLP_EN] &&
-          (csr_cfg_other[BNQ_CFG_MLP_BANK] == BANK_ID));
-    end
-  endgenerate
-
-  // Shape registers of bank b sit at 0x80 + 0x10 b, banks at 0x1000 + 0x800 b.
-  wire csr_shape_access = (csr_apb_kind_q == KIND_LOCAL) && (csr_apb_word_q[WORD_W-1:5] == 'd1);
-  wire csr_shape_bank = csr_apb_word_q[2];
-  wire csr_bank_select = csr_apb_word_q[9];
-  // Reads of either bank are always allowed.
-  wire csr_shape_locked = csr_apb_write_q && csr_shape_access && csr_bank_lock[csr_shape_bank];
-  wire csr_bank_locked = csr_apb_write_q && (csr_apb_kind_q == KIND_BANK) &&
-      csr_bank_lock[csr_bank_select];
-
-  // COMPLETION
-  wire csr_is_commit = (csr_apb_kind_q == KIND_LOCAL) && (csr_apb_word_q == BNQ_REG_COMMIT[15:2]);
-  wire csr_write_fast = csr_apb_write_q && !csr_is_commit &&
-      ((csr_apb_kind_q != KIND_BANK) || csr_bank_locked);
-  wire csr_fast_err = (csr_apb_kind_q == KIND_NONE) || csr_shape_locked || csr_bank_locked ||
-      ((csr_apb_kind_q == KIND_TAP) && csr_busy);
-  wire csr_ready = csr_access && (csr_write_fast || csr_apb_done_q);
-  wire csr_error = csr_ready && (csr_write_fast ? csr_fast_err : csr_apb_err_q);
-  wire csr_write_ok = csr_ready && csr_apb_write_q && !csr_error;
-
-  wire csr_local_we = csr_write_ok && (csr_apb_kind_q == KIND_LOCAL);
-  wire csr_tap_we = csr_write_ok && (csr_apb_kind_q == KIND_TAP);
-  wire csr_ctrl_we = csr_local_we && (csr_apb_word_q == BNQ_REG_CTRL[15:2]);
-  wire csr_err_we = csr_local_we && (csr_apb_word_q == BNQ_REG_ERR[15:2]);
-  wire csr_commit_go = csr_local_we && csr_is_commit && pwdata[BNQ_COMMIT_GO];
-
-  // BANK REQUEST
-  wire csr_bank_issue = csr_first && (csr_apb_kind_q == KIND_BANK) && !csr_bank_locked;
-  wire csr_slow_first = csr_first && !csr_apb_write_q && (csr_apb_kind_q != KIND_BANK);
-  wire csr_commit_step = csr_access && csr_is_commit && !csr_apb_done_q;
-
-  // READ MUX
+  // ACCESS
+  wire [WORD_W-1:0] csr_apb_word;
+  wire csr_local_we;
+  wire csr_tap_we;
+  wire csr_commit_go;
+  wire csr_apb_error;
+  wire [31:0] csr_local_rdata;
   wire [31:0] csr_tap_rdata;
-  reg [31:0] csr_local_rdata;
-  always @(*) begin
-    case (csr_apb_word_q)
-      BNQ_REG_ID[15:2]: csr_local_rdata = BNQ_ID_VALUE;
-      BNQ_REG_CTRL[15:2]:
-      csr_local_rdata = {28'd0, csr_ctrl_snap_q, 1'b0, csr_ctrl_dp_reset_q, csr_ctrl_enable_q};
-      BNQ_REG_STATUS[15:2]:
-      csr_local_rdata = {
-        25'd0,
-        csr_ctrl_dp_reset_q,
-        adapt_dd,
-        mlp_bank,
-        mlp_loaded,
-        csr_epoch_q,
-        csr_pending_q,
-        csr_busy
-      };
-      BNQ_REG_ERR[15:2]: csr_local_rdata = {{(32 - BNQ_ERR_BITS) {1'b0}}, csr_err_q};
-      BNQ_REG_IRQ_EN[15:2]: csr_local_rdata = {{(32 - BNQ_ERR_BITS) {1'b0}}, csr_irq_en_q};
-      BNQ_REG_LATENCY[15:2]: csr_local_rdata = BNQ_LATENCY;
-      BNQ_REG_MODE[15:2]: csr_local_rdata = csr_mode_q;
-      BNQ_REG_AGC[15:2]: csr_local_rdata = csr_agc_q;
-      BNQ_REG_AGC_TARGET[15:2]: csr_local_rdata = csr_agc_target_q;
-      BNQ_REG_EQ[15:2]: csr_local_rdata = csr_eq_q;
-      BNQ_REG_CMA_R[15:2]: csr_local_rdata = csr_cma_r_q;
-      BNQ_REG_DD[15:2]: csr_local_rdata = csr_dd_q;
-      BNQ_REG_SING[15:2]: csr_local_rdata = csr_sing_q;
-      BNQ_REG_CPR[15:2]: csr_local_rdata = csr_cpr_q;
-      BNQ_REG_SLIP[15:2]: csr_local_rdata = csr_slip_q;
-      BNQ_REG_NCO_F0[15:2]: csr_local_rdata = csr_nco_f0_q;
-      BNQ_REG_OUTP[15:2]: csr_local_rdata = csr_outp_q;
-      WORD_SHAPE0_B0: csr_local_rdata = csr_shape0_words[0+:32];
-      WORD_SHAPE1_B0: csr_local_rdata = csr_shape1_words[0+:32];
-      WORD_SHAPE0_B1: csr_local_rdata = csr_shape0_words[32+:32];
-      WORD_SHAPE1_B1: csr_local_rdata = csr_shape1_words[32+:32];
-      default: csr_local_rdata = 32'd0;
-    endcase
-  end
-
-  reg [31:0] csr_rdata;
-  always @(*) begin
-    case (csr_apb_kind_q)
-      KIND_LOCAL: csr_rdata = csr_local_rdata;
-      KIND_TAP:   csr_rdata = csr_tap_rdata;
-      KIND_MON:   csr_rdata = mon_rdata;
-      default:    csr_rdata = 32'd0;
-    endcase
-  end
-
-  // APB SEQUENCING
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      csr_apb_valid_q <= 1'b0;
-      csr_apb_write_q <= 1'b0;
-      csr_apb_kind_q <= KIND_NONE;
-      csr_apb_word_q <= {WORD_W{1'b0}};
-      csr_apb_step_q <= 2'd0;
-      csr_apb_done_q <= 1'b0;
-      csr_apb_err_q <= 1'b0;
-      csr_prdata_q <= 32'd0;
-      csr_wm_req_q <= 1'b0;
-      csr_wm_write_q <= 1'b0;
-      csr_wm_wait_q <= 1'b0;
-      csr_wm_addr_q <= 12'd0;
-      csr_wm_wdata_q <= 32'd0;
-    end else begin
-      csr_wm_req_q <= csr_bank_issue;
-
-      if (csr_capture) begin
-        csr_apb_valid_q <= 1'b1;
-        csr_apb_write_q <= pwrite;
-        csr_apb_kind_q  <= csr_kind;
-        csr_apb_word_q  <= csr_word;
-      end else if (csr_ready || !psel) begin
-        csr_apb_valid_q <= 1'b0;
-      end
-
-      if (csr_ready || !psel) begin
-        csr_apb_step_q <= 2'd0;
-        csr_apb_done_q <= 1'b0;
-        csr_apb_err_q  <= 1'b0;
-      end else if (csr_slow_first) begin
-        csr_prdata_q   <= csr_rdata;
-        csr_apb_err_q  <= csr_apb_kind_q == KIND_NONE;
-        csr_apb_done_q <= 1'b1;
-      end else if (csr_commit_step) begin
-        csr_apb_step_q <= csr_apb_step_q + 2'd1;
-        csr_apb_done_q <= csr_apb_step_q == COMMIT_LAST_STEP;
-      end else if (csr_bank_issue) begin
-        csr_apb_step_q <= 2'd1;
-        csr_wm_wait_q  <= 1'b1;
-        csr_wm_write_q <= csr_apb_write_q;
-        csr_wm_addr_q  <= {csr_apb_word_q[9:0], 2'b00};
-        csr_wm_wdata_q <= pwdata;
-      end else if (csr_wm_wait_q && wm_ack) begin
-        csr_wm_wait_q  <= 1'b0;
-        csr_apb_done_q <= 1'b1;
-        if (!csr_wm_write_q) begin
-          csr_prdata_q <= wm_rdata;
-        end
-      end
-    end
-  end
 
   // CONTROL
-  wire csr_ctrl_dp_reset_next = csr_ctrl_we ? pwdata[BNQ_CTRL_DP_RESET] : csr_ctrl_dp_reset_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      csr_ctrl_enable_q <= 1'b0;
-      csr_ctrl_dp_reset_q <= 1'b0;
-      csr_ctrl_snap_q <= 1'b0;
-      csr_cnt_clear_q <= 1'b0;
-      csr_dp_rst_n_q <= 1'b0;
-      csr_irq_en_q <= {BNQ_ERR_BITS{1'b0}};
-    end else begin
-      csr_cnt_clear_q <= csr_ctrl_we && pwdata[BNQ_CTRL_CNT_CLEAR];
-      csr_ctrl_dp_reset_q <= csr_ctrl_dp_reset_next;
-      csr_dp_rst_n_q <= !csr_ctrl_dp_reset_next;
-      if (csr_ctrl_we) begin
-        csr_ctrl_enable_q <= pwdata[BNQ_CTRL_ENABLE];
-        csr_ctrl_snap_q   <= pwdata[BNQ_CTRL_SNAP];
-      end
-      if (csr_local_we && (csr_apb_word_q == BNQ_REG_IRQ_EN[15:2])) begin
-        csr_irq_en_q <= pwdata[BNQ_ERR_BITS-1:0];
-      end
-    end
-  end
-
-  // SHADOW SETTINGS
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      csr_mode_q <= RESET_MODE;
-      csr_agc_q <= RESET_AGC;
-      csr_agc_target_q <= RESET_AGC_TARGET;
-      csr_eq_q <= RESET_EQ;
-      csr_cma_r_q <= RESET_CMA_R;
-      csr_dd_q <= RESET_DD;
-      csr_sing_q <= RESET_SING;
-      csr_cpr_q <= RESET_CPR;
-      csr_slip_q <= RESET_SLIP;
-      csr_nco_f0_q <= RESET_NCO_F0;
-      csr_outp_q <= RESET_OUTP;
-    end else if (csr_local_we) begin
-      case (csr_apb_word_q)
-        BNQ_REG_MODE[15:2]: csr_mode_q <= pwdata & MASK_MODE;
-        BNQ_REG_AGC[15:2]: csr_agc_q <= pwdata & MASK_AGC;
-        BNQ_REG_AGC_TARGET[15:2]: csr_agc_target_q <= pwdata & MASK_AGC_TARGET;
-        BNQ_REG_EQ[15:2]: csr_eq_q <= pwdata & MASK_EQ;
-        BNQ_REG_CMA_R[15:2]: csr_cma_r_q <= pwdata & MASK_CMA_R;
-        BNQ_REG_DD[15:2]: csr_dd_q <= pwdata & MASK_DD;
-        BNQ_REG_SING[15:2]: csr_sing_q <= pwdata & MASK_SING;
-        BNQ_REG_CPR[15:2]: csr_cpr_q <= pwdata & MASK_CPR;
-        BNQ_REG_SLIP[15:2]: csr_slip_q <= pwdata & MASK_SLIP;
-        BNQ_REG_NCO_F0[15:2]: csr_nco_f0_q <= pwdata & MASK_NCO_F0;
-        BNQ_REG_OUTP[15:2]: csr_outp_q <= pwdata & MASK_OUTP;
-        default: ;
-      endcase
-    end
-  end
-
-  // BANK SHAPES
-  generate
-    for (bank = 0; bank < 2; bank = bank + 1) begin : g_shape
-      localparam [0:0] BANK_ID = bank;
-      wire shape_we = csr_local_we && csr_shape_access && (csr_shape_bank == BANK_ID);
-      reg [31:0] shape0_q;
-      reg [31:0] shape1_q;
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          shape0_q <= 32'd0;
-          shape1_q <= 32'd0;
-        end else if (shape_we && !csr_apb_word_q[0]) begin
-          shape0_q <= pwdata & MASK_SHAPE0;
-        end else if (shape_we) begin
-          shape1_q <= pwdata & MASK_SHAPE1;
-        end
-      end
-
-      assign csr_shape0_words[32*bank+:32] = shape0_q;
-      assign csr_shape1_words[32*bank+:32] = shape1_q;
-    end
-  endgenerate
-
-  assign csr_shape0 = shape_pack(csr_shape0_words[0+:32], csr_shape1_words[0+:32]);
-  assign csr_shape1 = shape_pack(csr_shape0_words[32+:32], csr_shape1_words[32+:32]);
-
-  // SHADOW TAPS
-  wire [64*32-1:0] csr_tap_words;
-  genvar filter;
-  genvar tap;
-  generate
-    for (filter = 0; filter < 4; filter = filter + 1) begin : g_filter
-      for (tap = 0; tap < 16; tap = tap + 1) begin : g_tap
-        if (tap < BNQ_NTAPS) begin : g_reg
-          localparam [TAP_REG_W-1:0] TAP_RESET =
-              ((filter == 0 || filter == 3) && tap == BNQ_TAP_CENTER) ?
-              {{BNQ_TAP_W{1'b0}}, TAP_UNITY} : {TAP_REG_W{1'b0}};
-          localparam [5:0] TAP_WORD = 16 * filter + tap;
-          reg [TAP_REG_W-1:0] tap_q;  // Q above I
-
-          always @(posedge clk or negedge rst_n) begin
-            if (!rst_n) begin
-              tap_q <= TAP_RESET;
-            end else if (csr_tap_we && (csr_apb_word_q[5:0] == TAP_WORD)) begin
-              tap_q <= {pwdata[16+:BNQ_TAP_W], pwdata[0+:BNQ_TAP_W]};
-            end
-          end
-
-          assign csr_taps[((15*filter+tap)*2)*BNQ_TAP_W+:TAP_REG_W] = tap_q;
-          assign csr_tap_words[(16*filter+tap)*32+:32] = {
-            4'd0, tap_q[BNQ_TAP_W+:BNQ_TAP_W], 4'd0, tap_q[0+:BNQ_TAP_W]
-          };
-        end else begin : g_hole
-          assign csr_tap_words[(16*filter+tap)*32+:32] = 32'd0;
-        end
-      end
-    end
-  endgenerate
-
-  assign csr_tap_rdata = csr_tap_words[{csr_apb_word_q[5:0], 5'd0}+:32];
-
-  // COMMIT CHECKS
-  wire csr_check_range_bad;
-  wire csr_check_budget_bad;
-
-  bnq_csr_check u_check (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .check_rate      (csr_mode_q[1:0]),
-      .check_fmt       (csr_mode_q[5:4]),
-      .check_ntaps     (csr_eq_q[3:0]),
-      .check_adapt_blk (csr_eq_q[10:8]),
-      .check_dd_en     (csr_dd_q[0]),
-      .check_bps_p     (csr_cpr_q[1:0]),
-      .check_dec_shift (csr_cpr_q[11:8]),
-      .check_fd_en     (csr_cpr_q[12]),
-      .check_fd_blk    (csr_cpr_q[18:16]),
-      .check_mlp_en    (csr_outp_q[8]),
-      .check_mlp_bank  (csr_outp_q[9]),
-      .check_geometry0 (csr_shape0[23:0]),
-      .check_geometry1 (csr_shape1[23:0]),
-      .check_range_bad (csr_check_range_bad),
-      .check_budget_bad(csr_check_budget_bad)
-  );
-
-  wire csr_accept = csr_commit_go && !csr_busy && !csr_check_range_bad && !csr_check_budget_bad;
-  wire [BNQ_CFG_W-1:0] csr_cfg_shadow = cfg_pack(
-      csr_mode_q,
-      csr_agc_q,
-      csr_agc_target_q,
-      csr_eq_q,
-      csr_cma_r_q,
-      csr_dd_q,
-      csr_sing_q,
-      csr_cpr_q,
-      csr_slip_q,
-      csr_nco_f0_q,
-      csr_outp_q,
-      pwdata[BNQ_COMMIT_RESTART]
-  );
+  wire csr_ctrl_dp_reset_q;
+  wire csr_ctrl_dp_reset_next;
+  wire [BNQ_ERR_BITS-1:0] csr_err_q;
+  wire [BNQ_ERR_BITS-1:0] csr_irq_en_q;
 
   // EPOCHS
-  // A datapath reset ends the change in flight. The MLP then reloads under a
-  // K window when the current set enables it, and BUSY covers that.
-  wire csr_land = in_land && csr_land_ok;
+  wire csr_check_range_bad;
+  wire csr_check_budget_bad;
+  wire csr_accept;
+  wire csr_pending;
+  wire csr_busy;
+  wire [1:0] csr_bank_lock;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      csr_cfg0_q <= RESET_CFG;
-      csr_cfg1_q <= RESET_CFG;
-      csr_epoch_q <= 1'b0;
-      csr_pending_q <= 1'b0;
-      csr_flight_q <= 1'b0;
-      csr_flight_land_q <= 1'b0;
-      csr_done_skip_q <= 1'b1;
-    end else begin
-      if (csr_accept && csr_epoch_q) begin
-        csr_cfg0_q <= csr_cfg_shadow;
-      end
-      if (csr_accept && !csr_epoch_q) begin
-        csr_cfg1_q <= csr_cfg_shadow;
-      end
+  bnq_csr_apb u_apb (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .psel           (psel),
+      .penable        (penable),
+      .pwrite         (pwrite),
+      .paddr          (paddr),
+      .pwdata         (pwdata),
+      .prdata         (prdata),
+      .pready         (pready),
+      .pslverr        (pslverr),
+      .csr_busy       (csr_busy),
+      .csr_bank_lock  (csr_bank_lock),
+      .csr_local_rdata(csr_local_rdata),
+      .csr_tap_rdata  (csr_tap_rdata),
+      .mon_rdata      (mon_rdata),
+      .est_rdata      (est_rdata),
+      .snap_rdata     (snap_rdata),
+      .snap_tap_rdata (snap_tap_rdata),
+      .csr_apb_word   (csr_apb_word),
+      .csr_local_we   (csr_local_we),
+      .csr_tap_we     (csr_tap_we),
+      .csr_mon_write  (csr_mon_write),
+      .csr_commit_go  (csr_commit_go),
+      .csr_apb_error  (csr_apb_error),
+      .csr_wm_req     (csr_wm_req),
+      .csr_wm_write   (csr_wm_write),
+      .csr_wm_addr    (csr_wm_addr),
+      .csr_wm_wdata   (csr_wm_wdata),
+      .wm_ack         (wm_ack),
+      .wm_rdata       (wm_rdata)
+  );
 
-      if (csr_land) begin
-        csr_epoch_q <= !csr_epoch_q;
-      end
+  bnq_csr_regs u_regs (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .pwdata                (pwdata),
+      .csr_apb_word          (csr_apb_word),
+      .csr_local_we          (csr_local_we),
+      .csr_tap_we            (csr_tap_we),
+      .csr_apb_error         (csr_apb_error),
+      .csr_local_rdata       (csr_local_rdata),
+      .csr_tap_rdata         (csr_tap_rdata),
+      .csr_shape0            (csr_shape0),
+      .csr_shape1            (csr_shape1),
+      .csr_taps              (csr_taps),
+      .csr_cfg0              (csr_cfg0),
+      .csr_cfg1              (csr_cfg1),
+      .csr_accept            (csr_accept),
+      .csr_ctrl_enable_q     (csr_enable),
+      .csr_ctrl_dp_reset_q   (csr_ctrl_dp_reset_q),
+      .csr_ctrl_dp_reset_next(csr_ctrl_dp_reset_next),
+      .csr_dp_rst_n_q        (csr_dp_rst_n),
+      .csr_cnt_clear_q       (csr_cnt_clear),
+      .csr_snap_q            (csr_snap),
+      .csr_err_q             (csr_err_q),
+      .csr_irq_en_q          (csr_irq_en_q),
+      .csr_busy              (csr_busy),
+      .csr_pending           (csr_pending),
+      .csr_epoch             (csr_epoch),
+      .csr_commit_go         (csr_commit_go),
+      .csr_check_range_bad   (csr_check_range_bad),
+      .csr_check_budget_bad  (csr_check_budget_bad),
+      .in_overrun            (in_overrun),
+      .in_short              (in_short),
+      .out_late              (out_late),
+      .mon_slip_evt          (mon_slip_evt),
+      .adapt_sing            (adapt_sing),
+      .adapt_dd              (adapt_dd),
+      .mon_sat_evt           (mon_sat_evt),
+      .mlp_loaded            (mlp_loaded),
+      .mlp_bank              (mlp_bank)
+  );
 
-      if (csr_accept) begin
-        csr_pending_q <= 1'b1;
-      end else if (csr_land) begin
-        csr_pending_q <= 1'b0;
-      end
-
-      // BUSY holds while the datapath reset is on and is decided when it ends.
-      if (csr_ctrl_dp_reset_q && !csr_ctrl_dp_reset_next) begin
-        csr_flight_q <= csr_current_mlp_en;
-        csr_flight_land_q <= 1'b0;
-      end else if (csr_ctrl_dp_reset_q) begin
-        csr_flight_q <= csr_flight_q;
-      end else if (csr_land) begin
-        csr_flight_q <= 1'b1;
-        csr_flight_land_q <= 1'b1;
-      end else if (out_epoch_done && !csr_done_skip_q) begin
-        csr_flight_q <= 1'b0;
-        csr_flight_land_q <= 1'b0;
-      end
-
-      // The first data slot after a reset also reports done when the network does
-      // not reload. That report ends no change, unless the first beat landed one.
-      if (csr_ctrl_dp_reset_q && !csr_ctrl_dp_reset_next) begin
-        csr_done_skip_q <= !csr_current_mlp_en;
-      end else if (csr_land && in_fresh) begin
-        csr_done_skip_q <= 1'b0;
-      end else if (out_epoch_done) begin
-        csr_done_skip_q <= 1'b0;
-      end
-    end
-  end
-
-  // ERRORS
-  wire [BNQ_ERR_BITS-1:0] csr_err_event;
-  assign csr_err_event[BNQ_ERR_OVERRUN] = in_overrun;
-  assign csr_err_event[BNQ_ERR_LATE] = out_late;
-  assign csr_err_event[BNQ_ERR_CMT_RANGE] = csr_commit_go && csr_check_range_bad;
-  assign csr_err_event[BNQ_ERR_CMT_BUDGET] = csr_commit_go && csr_check_budget_bad;
-  assign csr_err_event[BNQ_ERR_CMT_BUSY] = csr_commit_go && csr_busy;
-  assign csr_err_event[BNQ_ERR_SAT] = mon_sat_evt;
-  assign csr_err_event[BNQ_ERR_SLIP] = mon_slip_evt;
-  assign csr_err_event[BNQ_ERR_SING] = adapt_sing;
-  assign csr_err_event[BNQ_ERR_SHORT] = in_short;
-  assign csr_err_event[BNQ_ERR_APB] = csr_error;
-
-  wire [BNQ_ERR_BITS-1:0] csr_err_clear = csr_err_we ? pwdata[BNQ_ERR_BITS-1:0] : {BNQ_ERR_BITS{1'b0}};
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      csr_err_q <= {BNQ_ERR_BITS{1'b0}};
-    end else begin
-      csr_err_q <= (csr_err_q & ~csr_err_clear) | csr_err_event;
-    end
-  end
+  bnq_csr_epoch u_epoch (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .csr_cfg0              (csr_cfg0),
+      .csr_cfg1              (csr_cfg1),
+      .csr_commit_go         (csr_commit_go),
+      .csr_ctrl_dp_reset_q   (csr_ctrl_dp_reset_q),
+      .csr_ctrl_dp_reset_next(csr_ctrl_dp_reset_next),
+      .in_land               (in_land),
+      .in_fresh              (in_fresh),
+      .out_epoch_done        (out_epoch_done),
+      .csr_check_range_bad   (csr_check_range_bad),
+      .csr_check_budget_bad  (csr_check_budget_bad),
+      .csr_accept            (csr_accept),
+      .csr_epoch             (csr_epoch),
+      .csr_pending           (csr_pending),
+      .csr_busy              (csr_busy),
+      .csr_land_ok           (csr_land_ok),
+      .csr_bank_lock         (csr_bank_lock)
+  );
 
   // OUTPUTS
-  assign prdata = csr_prdata_q;
-  assign pready = csr_ready;
-  assign pslverr = csr_error;
   assign irq = |(csr_err_q & csr_irq_en_q);
-
-  assign csr_cfg0 = csr_cfg0_q;
-  assign csr_cfg1 = csr_cfg1_q;
-  assign csr_enable = csr_ctrl_enable_q;
-  assign csr_dp_rst_n = csr_dp_rst_n_q;
-  assign csr_epoch = csr_epoch_q;
-  assign csr_land_ok = csr_pending_q && !csr_flight_q;
-  assign csr_cnt_clear = csr_cnt_clear_q;
-
-  assign csr_wm_req = csr_wm_req_q;
-  assign csr_wm_write = csr_wm_write_q;
-  assign csr_wm_addr = csr_wm_addr_q;
-  assign csr_wm_wdata = csr_wm_wdata_q;
-  assign csr_mon_addr = csr_apb_word_q[7:0] - MON_BASE_WORD[7:0];
+  assign csr_mon_addr = csr_apb_word[7:0] - MON_BASE_WORD[7:0];
+  assign csr_mon_wdata = pwdata[BNQ_MON_BLK_W-1:0];
+  assign csr_tap_word = csr_apb_word[5:0];
 
 endmodule

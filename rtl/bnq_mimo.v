@@ -14,7 +14,9 @@ module bnq_mimo (
     mimo_valid,
     mimo_tag,
     mimo_data,
-    mimo_sat
+    mimo_sat,
+    mimo_snap,
+    mimo_taps_used
 );
 
   `include "bnq_defs.vh"
@@ -34,6 +36,8 @@ module bnq_mimo (
   output wire [BNQ_TAG_W-1:0] mimo_tag;
   output wire [BNQ_SYM_DATA_W-1:0] mimo_data;
   output wire [BNQ_SAT_CNT_W-1:0] mimo_sat;
+  output wire mimo_snap;  // the slot in stage 1 takes the snapshot
+  output wire [BNQ_TAPS_W-1:0] mimo_taps_used;
 
   // HISTORY AND WINDOW SIZES
   localparam MIMO_GROUP_W = BNQ_POLS * 2 * BNQ_AGC_W;  // one sample instant, both polarizations
@@ -291,6 +295,9 @@ module bnq_mimo (
       end
     end
   endgenerate
+
+  assign mimo_snap = mimo_vld_s1 && mimo_tag_s1[BNQ_TAG_SNAP];
+  assign mimo_taps_used = mimo_taps_s1;
 
   // BUTTERFLY LANES
   wire [BNQ_LANES*MIMO_LANE_DATA_W-1:0] mimo_lane_y_s5;

@@ -1,41 +1,70 @@
 // Event and saturation counters behind the register file.
 module bnq_mon (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        csr_cnt_clear,
-    input  wire [ 7:0] csr_mon_addr,
-    output wire [31:0] mon_rdata,
-    // EVENTS
-    input  wire        in_beat,
-    input  wire        in_overrun,
-    input  wire        in_short,
-    input  wire        out_beat,
-    input  wire        out_late,
-    input  wire        cpr_valid,
-    input  wire [ 7:0] cpr_tag,
-    input  wire [ 1:0] cpr_slip,
-    input  wire        adapt_sing,
-    // CLIPPED VALUES PER CYCLE
-    input  wire [ 5:0] in_sat_agc,
-    input  wire [ 5:0] mimo_sat,
-    input  wire [ 5:0] cpr_sat_nco,
-    input  wire [ 5:0] cpr_sat_out,
-    input  wire [ 5:0] adapt_sat_err,
-    input  wire [ 5:0] in_sat_loop,
-    input  wire [ 5:0] adapt_sat_loop,
-    input  wire [ 5:0] cpr_sat_loop,
-    input  wire [ 5:0] mlp_sat_in,
-    input  wire [ 5:0] mlp_sat_hid,
-    input  wire [ 5:0] mlp_sat_out,
-    input  wire [ 5:0] out_sat,
-    output wire        mon_sat_evt,
-    output wire        mon_slip_evt
+    clk,
+    rst_n,
+    csr_cnt_clear,
+    csr_mon_addr,
+    mon_rdata,
+    in_beat,
+    in_overrun,
+    in_short,
+    out_beat,
+    out_late,
+    cpr_valid,
+    cpr_tag,
+    cpr_slip,
+    adapt_sing,
+    in_sat_agc,
+    mimo_sat,
+    cpr_sat_nco,
+    cpr_sat_out,
+    adapt_sat_err,
+    in_sat_loop,
+    adapt_sat_loop,
+    cpr_sat_loop,
+    mlp_sat_in,
+    mlp_sat_hid,
+    mlp_sat_out,
+    out_sat,
+    mon_sat_evt,
+    mon_slip_evt
 );
 
   `include "bnq_defs.vh"
 
+  input wire clk;
+  input wire rst_n;
+  input wire csr_cnt_clear;
+  input wire [7:0] csr_mon_addr;
+  output wire [31:0] mon_rdata;
+  // EVENTS
+  input wire in_beat;
+  input wire in_overrun;
+  input wire in_short;
+  input wire out_beat;
+  input wire out_late;
+  input wire cpr_valid;
+  input wire [BNQ_TAG_W-1:0] cpr_tag;
+  input wire [1:0] cpr_slip;
+  input wire adapt_sing;
+  // CLIPPED VALUES PER CYCLE
+  input wire [5:0] in_sat_agc;
+  input wire [5:0] mimo_sat;
+  input wire [5:0] cpr_sat_nco;
+  input wire [5:0] cpr_sat_out;
+  input wire [5:0] adapt_sat_err;
+  input wire [5:0] in_sat_loop;
+  input wire [BNQ_LOOP_CNT_W-1:0] adapt_sat_loop;
+  input wire [5:0] cpr_sat_loop;
+  input wire [5:0] mlp_sat_in;
+  input wire [BNQ_HID_CNT_W-1:0] mlp_sat_hid;
+  input wire [BNQ_MLP_OUT_CNT_W-1:0] mlp_sat_out;
+  input wire [5:0] out_sat;
+  output wire mon_sat_evt;
+  output wire mon_slip_evt;
+
   localparam CNT_W = 32;
-  localparam INC_W = BNQ_SAT_CNT_W + 2;  // three loop counts summed
+  localparam INC_W = BNQ_HID_CNT_W + 1;  // widest count, and three loop counts summed
   localparam EVENT_N = 8;
   localparam COUNTER_N = EVENT_N + BNQ_SP_N;
 
@@ -55,8 +84,8 @@ module bnq_mon (
   wire mon_slip_x = mon_data_slot && cpr_slip[0];
   wire mon_slip_y = mon_data_slot && cpr_slip[1];
 
-  wire [INC_W-1:0] mon_sat_loop = {2'b00, in_sat_loop} + {2'b00, adapt_sat_loop} +
-      {2'b00, cpr_sat_loop};
+  wire [INC_W-1:0] mon_sat_loop = {{(INC_W - BNQ_SAT_CNT_W) {1'b0}}, in_sat_loop} +
+      {{(INC_W - BNQ_LOOP_CNT_W) {1'b0}}, adapt_sat_loop} + {{(INC_W - BNQ_SAT_CNT_W) {1'b0}}, cpr_sat_loop};
 
   wire [COUNTER_N*INC_W-1:0] mon_inc;
   assign mon_inc[IDX_OVERRUN*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, in_overrun};
@@ -67,16 +96,16 @@ module bnq_mon (
   assign mon_inc[IDX_SHORT*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, in_short};
   assign mon_inc[IDX_BEATS_IN*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, in_beat};
   assign mon_inc[IDX_BEATS_OUT*INC_W+:INC_W] = {{(INC_W - 1) {1'b0}}, out_beat};
-  assign mon_inc[(IDX_SAT+BNQ_SP_AGC)*INC_W+:INC_W] = {2'b00, in_sat_agc};
-  assign mon_inc[(IDX_SAT+BNQ_SP_MIMO)*INC_W+:INC_W] = {2'b00, mimo_sat};
-  assign mon_inc[(IDX_SAT+BNQ_SP_NCO)*INC_W+:INC_W] = {2'b00, cpr_sat_nco};
-  assign mon_inc[(IDX_SAT+BNQ_SP_CPR)*INC_W+:INC_W] = {2'b00, cpr_sat_out};
-  assign mon_inc[(IDX_SAT+BNQ_SP_ERR)*INC_W+:INC_W] = {2'b00, adapt_sat_err};
+  assign mon_inc[(IDX_SAT+BNQ_SP_AGC)*INC_W+:INC_W] = {{(INC_W - BNQ_SAT_CNT_W) {1'b0}}, in_sat_agc};
+  assign mon_inc[(IDX_SAT+BNQ_SP_MIMO)*INC_W+:INC_W] = {{(INC_W - BNQ_SAT_CNT_W) {1'b0}}, mimo_sat};
+  assign mon_inc[(IDX_SAT+BNQ_SP_NCO)*INC_W+:INC_W] = {{(INC_W - BNQ_SAT_CNT_W) {1'b0}}, cpr_sat_nco};
+  assign mon_inc[(IDX_SAT+BNQ_SP_CPR)*INC_W+:INC_W] = {{(INC_W - BNQ_SAT_CNT_W) {1'b0}}, cpr_sat_out};
+  assign mon_inc[(IDX_SAT+BNQ_SP_ERR)*INC_W+:INC_W] = {{(INC_W - BNQ_SAT_CNT_W) {1'b0}}, adapt_sat_err};
   assign mon_inc[(IDX_SAT+BNQ_SP_LOOP)*INC_W+:INC_W] = mon_sat_loop;
-  assign mon_inc[(IDX_SAT+BNQ_SP_MLP_IN)*INC_W+:INC_W] = {2'b00, mlp_sat_in};
-  assign mon_inc[(IDX_SAT+BNQ_SP_MLP_HID)*INC_W+:INC_W] = {2'b00, mlp_sat_hid};
-  assign mon_inc[(IDX_SAT+BNQ_SP_MLP_OUT)*INC_W+:INC_W] = {2'b00, mlp_sat_out};
-  assign mon_inc[(IDX_SAT+BNQ_SP_OUT)*INC_W+:INC_W] = {2'b00, out_sat};
+  assign mon_inc[(IDX_SAT+BNQ_SP_MLP_IN)*INC_W+:INC_W] = {{(INC_W - BNQ_SAT_CNT_W) {1'b0}}, mlp_sat_in};
+  assign mon_inc[(IDX_SAT+BNQ_SP_MLP_HID)*INC_W+:INC_W] = {{(INC_W - BNQ_HID_CNT_W) {1'b0}}, mlp_sat_hid};
+  assign mon_inc[(IDX_SAT+BNQ_SP_MLP_OUT)*INC_W+:INC_W] = {{(INC_W - BNQ_MLP_OUT_CNT_W) {1'b0}}, mlp_sat_out};
+  assign mon_inc[(IDX_SAT+BNQ_SP_OUT)*INC_W+:INC_W] = {{(INC_W - BNQ_SAT_CNT_W) {1'b0}}, out_sat};
 
   // SATURATING COUNTERS
   // Clear takes priority, so an event in the clear cycle is not counted.

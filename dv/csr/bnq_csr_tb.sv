@@ -1,6 +1,7 @@
 module bnq_csr_tb;
 
   `include "bnq_defs.vh"
+  `include "bnq_regs.vh"
 
   localparam int CycleLimit = 400000;
   localparam int RandomShapes = 300;
@@ -74,6 +75,29 @@ module bnq_csr_tb;
   logic [1:0] cpr_slip;
   logic [BNQ_SAT_CNT_W-1:0] sat[12];
 
+  // MONITOR ESTIMATES AND SNAPSHOTS
+  logic csr_snap;
+  logic csr_mon_write;
+  logic [BNQ_MON_BLK_W-1:0] csr_mon_wdata;
+  logic [5:0] csr_tap_word;
+  logic [31:0] est_rdata;
+  logic [31:0] snap_rdata;
+  logic [31:0] snap_tap_rdata;
+  logic beat_valid;
+  logic [BNQ_M_TDATA_W-1:0] beat_data;
+  logic beat_epoch;
+  logic beat_estart;
+  logic mon_snap_arm;
+  logic tb_arrive;
+  logic in_snap;
+  logic mimo_snap;
+  logic [BNQ_TAPS_W-1:0] mimo_taps_used;
+  logic cpr_snap_nco;
+  logic [BNQ_NCO_W-1:0] cpr_snap_theta;
+  logic [BNQ_NCO_W-1:0] cpr_snap_freq;
+  logic cpr_snap_unw;
+  logic [2*BNQ_PHASE_W-1:0] cpr_snap_u;
+
   // Events raised by the testbench in the completion cycle of a chosen write
   logic [15:0] hook_addr;
   logic hook_overrun;
@@ -112,6 +136,7 @@ module bnq_csr_tb;
       .csr_epoch     (csr_epoch),
       .csr_land_ok   (csr_land_ok),
       .csr_cnt_clear (csr_cnt_clear),
+      .csr_snap      (csr_snap),
       .csr_wm_req    (csr_wm_req),
       .csr_wm_write  (csr_wm_write),
       .csr_wm_addr   (csr_wm_addr),
@@ -119,7 +144,13 @@ module bnq_csr_tb;
       .wm_ack        (wm_ack),
       .wm_rdata      (wm_rdata),
       .csr_mon_addr  (csr_mon_addr),
+      .csr_mon_write (csr_mon_write),
+      .csr_mon_wdata (csr_mon_wdata),
+      .csr_tap_word  (csr_tap_word),
       .mon_rdata     (mon_rdata),
+      .est_rdata     (est_rdata),
+      .snap_rdata    (snap_rdata),
+      .snap_tap_rdata(snap_tap_rdata),
       .in_land       (in_land),
       .in_fresh      (1'b0),
       .in_overrun    (in_overrun),
@@ -164,6 +195,44 @@ module bnq_csr_tb;
       .mon_sat_evt   (mon_sat_evt),
       .mon_slip_evt  (mon_slip_evt)
   );
+
+  bnq_mon_est u_est (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .csr_cfg0       (csr_cfg0),
+      .csr_cfg1       (csr_cfg1),
+      .csr_mon_addr   (csr_mon_addr),
+      .csr_mon_write  (csr_mon_write),
+      .csr_mon_wdata  (csr_mon_wdata),
+      .m_axis_tvalid  (beat_valid),
+      .m_axis_tdata   (beat_data),
+      .out_beat_epoch (beat_epoch),
+      .out_beat_estart(beat_estart),
+      .est_rdata      (est_rdata)
+  );
+
+  bnq_mon_snap u_snap (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .dp_rst_n      (csr_dp_rst_n),
+      .csr_snap      (csr_snap),
+      .csr_mon_addr  (csr_mon_addr),
+      .csr_tap_word  (csr_tap_word),
+      .mon_snap_arm  (mon_snap_arm),
+      .in_snap       (in_snap),
+      .mimo_snap     (mimo_snap),
+      .mimo_taps_used(mimo_taps_used),
+      .cpr_snap_nco  (cpr_snap_nco),
+      .cpr_snap_theta(cpr_snap_theta),
+      .cpr_snap_freq (cpr_snap_freq),
+      .cpr_snap_unw  (cpr_snap_unw),
+      .cpr_snap_u    (cpr_snap_u),
+      .snap_rdata    (snap_rdata),
+      .snap_tap_rdata(snap_tap_rdata)
+  );
+
+  // An arriving beat takes the mark while the snapshot is armed, as the input unit does.
+  assign in_snap = tb_arrive && mon_snap_arm;
 
   wire hook_cycle = psel && penable && pready && pwrite && (paddr == hook_addr);
   assign tb_sat_agc = hook_sat && hook_cycle;
@@ -306,8 +375,17 @@ module bnq_csr_tb;
       for (int k = 0; k < 15; k++) begin
         table_regs.push_back('{$sformatf("TAP[%0d][%0d]", f, k), 16'h400 + 16'(4 * (16 * f + k)),
                              RW, ((f == 0 || f == 3) && k == 7) ? 32'd1024 : 32'd0, 32'h0FFF_0FFF});
+        table_regs.push_back('{$sformatf("TAP_SNAP[%0d][%0d]", f, k),
+                             16'h600 + 16'(4 * (16 * f + k)), RO, 32'd0, 32'h0});
       end
     end
+    table_regs.push_back('{"MON_CTRL", 16'h180, RW, 32'h0, 32'h0000_0007});
+    table_regs.push_back('{"MON_STATUS", 16'h184, RO, 32'h0, 32'h0});
+    table_regs.push_back('{"MON_X", 16'h188, RO, 32'h0, 32'h0});
+    table_regs.push_back('{"MON_Y", 16'h18C, RO, 32'h0, 32'h0});
+    table_regs.push_back('{"SNAP_U", 16'h190, RO, 32'h0, 32'h0});
+    table_regs.push_back('{"SNAP_THETA", 16'h194, RO, 32'h0, 32'h0});
+    table_regs.push_back('{"SNAP_FREQ", 16'h198, RO, 32'h0, 32'h0});
   endfunction
 
   // TEST: RESET VALUES AND ACCESS TYPES
@@ -355,17 +433,18 @@ module bnq_csr_tb;
         16'h0FC,
         16'h148,
         16'h17C,
-        16'h180,
-        16'h18C,
-        16'h190,
+        16'h19C,
+        16'h1A0,
+        16'h1FC,
         16'h43C,
         16'h47C,
         16'h4FC,
         16'h500,
         16'h5FC,
-        16'h600,
         16'h63C,
-        16'h6EC,
+        16'h67C,
+        16'h6BC,
+        16'h6FC,
         16'h700,
         16'h0800,
         16'h0FFC,
@@ -418,8 +497,8 @@ module bnq_csr_tb;
     // Saturation and slip events come through the monitor.
     @(negedge clk) sat[9] = 6'd3;
     @(negedge clk) sat[9] = 6'd0;
-    @(negedge clk) {cpr_valid, cpr_tag, cpr_slip} = {1'b1, 8'h00, 2'b10};
-    @(negedge clk) {cpr_valid, cpr_tag, cpr_slip} = {1'b0, 8'h00, 2'b00};
+    @(negedge clk) {cpr_valid, cpr_tag, cpr_slip} = {1'b1, {BNQ_TAG_W{1'b0}}, 2'b10};
+    @(negedge clk) {cpr_valid, cpr_tag, cpr_slip} = {1'b0, {BNQ_TAG_W{1'b0}}, 2'b00};
     repeat (3) @(negedge clk);
     rd_check(16'h010, 32'h060, "SAT and SLIP from the monitor");
     clear_err();
@@ -556,12 +635,12 @@ module bnq_csr_tb;
             ));
       check((epoch ? csr_cfg1 : csr_cfg0) === (epoch ? before1 : before0), $sformatf(
             "%s: current set changed", what));
-      check(u_csr.csr_pending_q === 1'b1, $sformatf("%s: not pending", what));
+      check(u_csr.u_epoch.csr_pending_q === 1'b1, $sformatf("%s: not pending", what));
       land_and_finish();
       check(csr_epoch === !epoch, $sformatf("%s: epoch did not flip", what));
     end else begin
       check(csr_cfg0 === before0 && csr_cfg1 === before1, $sformatf("%s: a set changed", what));
-      check(u_csr.csr_pending_q === 1'b0, $sformatf("%s: refused commit pending", what));
+      check(u_csr.u_epoch.csr_pending_q === 1'b0, $sformatf("%s: refused commit pending", what));
     end
   endtask
 
@@ -980,7 +1059,7 @@ module bnq_csr_tb;
       in_beat = 1'($urandom);
       out_beat = 1'($urandom);
       cpr_valid = 1'($urandom);
-      cpr_tag = 8'($urandom_range(1)) | 8'h02;
+      cpr_tag = BNQ_TAG_W'($urandom_range(1)) | BNQ_TAG_W'(1 << BNQ_TAG_EPOCH);
       cpr_slip = 2'($urandom);
       foreach (sat[i]) sat[i] = ($urandom_range(3) == 0) ? 6'($urandom) : 6'd0;
       want[0] += tb_overrun;
@@ -1053,6 +1132,288 @@ module bnq_csr_tb;
     clear_err();
   endtask
 
+  // MONITOR REFERENCE, FROM THE SPECIFICATION
+  function automatic int round_away(real value);
+    return (value < 0.0) ? -int'($floor(-value + 0.5)) : int'($floor(value + 0.5));
+  endfunction
+
+  function automatic int slice_error(int o, int u, int levels);
+    int level;
+    level = 2 * (o >>> (u + 1)) + 1;
+    if (level > levels - 1) level = levels - 1;
+    if (level < -(levels - 1)) level = -(levels - 1);
+    return o - level * (1 << u);
+  endfunction
+
+  function automatic logic [31:0] estimate(longint energy, int blk, int u, int fmt);
+    int power_log[3] = '{256, 850, 1380};
+    int n, i, le, r, z, k, j, mantissa;
+    longint snr, evm;
+    if (energy == 0) return {16'd0, 16'h7FFF};
+    n = 0;
+    while ((energy >> (n + 1)) != 0) n++;
+    i = int'(((energy << 6) >> n) & 63);
+    le = 256 * n + round_away(256.0 * $ln(1.0 + i / 64.0) / $ln(2.0));
+    r = 256 * (10 + blk + 2 * u) + power_log[fmt] - le;
+    snr = (771 * longint'(r) + 128) >>> 8;
+    if (snr > 32767) snr = 32767;
+    if (snr < -32768) snr = -32768;
+    z = -r;
+    k = z >>> 9;
+    j = (z >>> 3) & 63;
+    mantissa = round_away(32768.0 * $pow(2.0, j / 64.0));
+    if (k + 1 >= 0) evm = longint'(mantissa) << (k + 1);
+    else evm = longint'(mantissa) >> (-(k + 1));
+    if (evm > 65535) evm = 65535;
+    return {evm[15:0], snr[15:0]};
+  endfunction
+
+  // Sends output beats. Kind 0 takes random values, kind 1 exact constellation points.
+  task automatic send_beats(input int count, input logic epoch, input logic estart, input int kind,
+                            input int u, input int levels, output longint energy[2],
+                            output int last_sent);
+    energy = '{0, 0};
+    for (int b = 0; b < count; b++) begin
+      @(negedge clk);
+      beat_valid  = 1'b1;
+      beat_epoch  = epoch;
+      beat_estart = estart && (b == 0);
+      for (int comp = 0; comp < 16; comp++) begin
+        int o;
+        int e;
+        if (kind == 0) o = $urandom_range(1023) - 512;
+        else o = (2 * $urandom_range(levels - 1) - (levels - 1)) * (1 << u);
+        beat_data[10*comp+:10] = 10'(o);
+        e = slice_error(o, u, levels);
+        energy[(comp>>1)&1] += e * e;
+      end
+      last_sent = b;
+      if ($urandom_range(3) == 0) begin
+        @(negedge clk);
+        beat_valid  = 1'b0;
+        beat_estart = 1'b0;
+        repeat ($urandom_range(2)) @(negedge clk);
+      end
+    end
+    @(negedge clk);
+    beat_valid  = 1'b0;
+    beat_estart = 1'b0;
+  endtask
+
+  // Sends one whole block and checks that its results arrive within 8 cycles of its last beat.
+  task automatic estimate_block(input string what, input int blk, input logic epoch,
+                                input logic estart, input int kind, input int u, input int fmt);
+    longint energy[2];
+    int last_sent;
+    int levels;
+    logic [15:0] seq;
+    logic [31:0] data;
+    levels = (fmt == 0) ? 2 : (fmt == 1) ? 4 : 8;
+    rd(16'h184, data);
+    seq = data[15:0];
+    energy = '{0, 0};
+    for (int b = 0; b < (256 << blk); b++) begin
+      longint part[2];
+      int sent;
+      if (b == (256 << blk) - 1) begin
+        // The last beat is followed by exactly 8 clock edges before the check.
+        @(negedge clk);
+        beat_valid  = 1'b1;
+        beat_epoch  = epoch;
+        beat_estart = estart && (b == 0);
+        for (int comp = 0; comp < 16; comp++) begin
+          int o;
+          int e;
+          if (kind == 0) o = $urandom_range(1023) - 512;
+          else o = (2 * $urandom_range(levels - 1) - (levels - 1)) * (1 << u);
+          beat_data[10*comp+:10] = 10'(o);
+          e = slice_error(o, u, levels);
+          energy[(comp>>1)&1] += e * e;
+        end
+        check(u_est.est_seq_q === seq, $sformatf("%s: SEQ moved before the last beat", what));
+        @(negedge clk);
+        beat_valid = 1'b0;
+        beat_estart = 1'b0;
+        repeat (7) @(posedge clk);
+        #0.1ns;
+        check(u_est.est_seq_q === seq + 16'd1, $sformatf("%s: SEQ not advanced within 8 cycles", what));
+      end else begin
+        send_beats(1, epoch, estart && (b == 0), kind, u, levels, part, sent);
+        energy[0] += part[0];
+        energy[1] += part[1];
+      end
+    end
+    rd(16'h184, data);
+    check(data[16:0] === {1'b1, seq + 16'd1}, $sformatf("%s: MON_STATUS %h", what, data));
+    rd_check(16'h188, estimate(energy[0], blk, u, fmt), {what, ": MON_X"});
+    rd_check(16'h18C, estimate(energy[1], blk, u, fmt), {what, ": MON_Y"});
+  endtask
+
+  // TEST: MONITOR ESTIMATES
+  task automatic test_monitor_estimate();
+    logic [2:0] refused;
+    logic epoch;
+    longint energy[2];
+    int last_sent;
+    logic [31:0] held;
+
+    // The current set slices QPSK with u = 5, the other set 16QAM with u = 7.
+    default_shadow();
+    write_shadow();
+    commit(1'b0, refused);
+    check(refused == 3'b000, "monitor: default commit");
+    land_and_finish();
+    shadow[0] = 32'h10;
+    shadow[10] = 32'h0;
+    write_shadow();
+    commit(1'b0, refused);
+    check(refused == 3'b000, "monitor: 16QAM commit");
+    epoch = csr_epoch;
+
+    wr(16'h180, 32'h0);
+    estimate_block("random QPSK block", 0, epoch, 1'b1, 0, 5, 0);
+    estimate_block("exact QPSK block", 0, epoch, 1'b0, 1, 5, 0);
+    rd_check(16'h188, 32'h0000_7FFF, "a block without error reads the SNR ceiling");
+
+    // A write of MON_CTRL discards the block in progress.
+    send_beats(100, epoch, 1'b0, 0, 5, 2, energy, last_sent);
+    rd(16'h188, held);
+    check(held === 32'h0000_7FFF, "MON_X holds the last block during a partial one");
+    wr(16'h180, 32'h1);
+    estimate_block("block after a MON_CTRL write", 1, epoch, 1'b0, 0, 5, 0);
+
+    // A beat that leaves in the cycle of the write belongs to the block before it.
+    fork
+      wr(16'h180, 32'h1);
+      begin
+        wait (psel && penable && pready && paddr == 16'h180);
+        #0.1ns;
+        beat_valid = 1'b1;
+        beat_epoch = epoch;
+        beat_data  = {5{$urandom()}};
+        @(posedge clk);
+        #0.1ns beat_valid = 1'b0;
+      end
+    join
+    estimate_block("block after a write with a beat in its cycle", 1, epoch, 1'b0, 0, 5, 0);
+
+    // The first beat of a new epoch discards it too and uses the new set.
+    send_beats(300, epoch, 1'b0, 0, 5, 2, energy, last_sent);
+    estimate_block("16QAM block of the other set", 1, !epoch, 1'b1, 0, 7, 1);
+    estimate_block("exact 16QAM block", 1, !epoch, 1'b0, 1, 7, 1);
+    wr(16'h180, 32'h0);
+  endtask
+
+  // TEST: SNAPSHOTS
+  task automatic pulse_field(ref logic strobe);
+    @(negedge clk) strobe = 1'b1;
+    @(negedge clk) strobe = 1'b0;
+  endtask
+
+  task automatic check_snap_flags(input logic done, input logic waiting, input string what);
+    logic [31:0] data;
+    rd(16'h184, data);
+    check(data[18:17] === {waiting, done}, $sformatf("%s: SNAP_WAIT %b SNAP_DONE %b", what, data[18],
+                                                     data[17]));
+  endtask
+
+  task automatic arrive();
+    @(negedge clk) tb_arrive = 1'b1;
+    #0.1ns check(in_snap === 1'b1, "an arriving beat takes the armed snapshot");
+    @(negedge clk) tb_arrive = 1'b0;
+    #0.1ns check(mon_snap_arm === 1'b0, "only one beat takes the snapshot");
+  endtask
+
+  task automatic test_monitor_snapshot();
+    logic [BNQ_TAPS_W-1:0] taps;
+    logic [BNQ_NCO_W-1:0] theta;
+    logic [BNQ_NCO_W-1:0] freq;
+    logic [31:0] u;
+
+    // The earlier CTRL test left a snapshot armed, and the datapath reset disarms it.
+    wr(16'h004, 32'h2);
+    wr(16'h004, 32'h0);
+    check_snap_flags(1'b0, 1'b0, "disarmed by the datapath reset");
+
+    // A beat in the cycle of the write does not take the mark, one in the next cycle does.
+    fork
+      wr(16'h004, 32'h8);
+      begin
+        wait (psel && penable && pready && paddr == 16'h004);
+        #0.1ns check(mon_snap_arm === 1'b0, "not armed in the cycle of the write");
+        @(posedge clk);
+        #0.1ns check(mon_snap_arm === 1'b1, "armed in the cycle after the write");
+      end
+    join
+    check_snap_flags(1'b0, 1'b1, "armed");
+    wr(16'h004, 32'h8);
+    check_snap_flags(1'b0, 1'b1, "a second SNAP while armed");
+    arrive();
+
+    taps = {45{$urandom()}};
+    theta = 24'($urandom());
+    freq = 24'($urandom());
+    u = $urandom();
+    mimo_taps_used = taps;
+    pulse_field(mimo_snap);
+    mimo_taps_used = ~taps;
+    check_snap_flags(1'b0, 1'b1, "taps stored");
+    cpr_snap_theta = theta;
+    cpr_snap_freq = freq;
+    pulse_field(cpr_snap_nco);
+    cpr_snap_theta = ~theta;
+    cpr_snap_u = u;
+    pulse_field(cpr_snap_unw);
+    cpr_snap_u = ~u;
+    check_snap_flags(1'b1, 1'b0, "every field stored");
+    rd_check(16'h190, u, "SNAP_U");
+    rd_check(16'h194, {8'd0, theta}, "SNAP_THETA");
+    rd_check(16'h198, {8'd0, freq}, "SNAP_FREQ");
+    for (int f = 0; f < 4; f++) begin
+      for (int k = 0; k < 15; k++) begin
+        logic [2*BNQ_TAP_W-1:0] pair = taps[(15*f+k)*2*BNQ_TAP_W+:2*BNQ_TAP_W];
+        rd_check(16'h600 + 16'(4 * (16 * f + k)), {4'd0, pair[BNQ_TAP_W+:BNQ_TAP_W], 4'd0,
+                                                    pair[0+:BNQ_TAP_W]},
+                 $sformatf("tap snapshot %0d %0d", f, k));
+      end
+    end
+
+    // A new SNAP clears SNAP_DONE and keeps the fields until they are stored again.
+    wr(16'h004, 32'h8);
+    check_snap_flags(1'b0, 1'b1, "new snapshot armed");
+    rd_check(16'h190, u, "SNAP_U kept while armed");
+    arrive();
+    mimo_taps_used = ~taps;
+    pulse_field(mimo_snap);
+    wr(16'h004, 32'h2);
+    check_snap_flags(1'b0, 1'b0, "datapath reset during a snapshot");
+    rd_check(16'h194, {8'd0, theta}, "SNAP_THETA kept by the datapath reset");
+    pulse_field(cpr_snap_nco);
+    pulse_field(cpr_snap_unw);
+    check_snap_flags(1'b0, 1'b0, "fields after the datapath reset are not taken");
+    rd_check(16'h190, u, "SNAP_U not taken after the datapath reset");
+
+    // A SNAP during the datapath reset waits for the first beat after it.
+    wr(16'h004, 32'hA);
+    check_snap_flags(1'b0, 1'b1, "armed during the datapath reset");
+    wr(16'h004, 32'h0);
+    arrive();
+    pulse_field(mimo_snap);
+    pulse_field(cpr_snap_nco);
+    pulse_field(cpr_snap_unw);
+    check_snap_flags(1'b1, 1'b0, "snapshot after the datapath reset");
+    rd_check(16'h190, ~u, "SNAP_U of the snapshot after the datapath reset");
+
+    // A SNAP in the write that starts the datapath reset arms after disarming.
+    wr(16'h004, 32'h8);
+    wr(16'h004, 32'hA);
+    check_snap_flags(1'b0, 1'b1, "SNAP with the start of the datapath reset");
+    wr(16'h004, 32'h0);
+    wr(16'h004, 32'h2);
+    wr(16'h004, 32'h0);
+    check_snap_flags(1'b0, 1'b0, "disarmed again");
+  endtask
+
   // TEST: APB DURING RESET
   task automatic test_reset_access();
     logic [31:0] data;
@@ -1073,6 +1434,11 @@ module bnq_csr_tb;
     rd_check(16'h010, 32'h0, "ERR after reset");
     rd_check(16'h100, 32'h0, "counters after reset");
     rd_check(16'h41C, 32'd1024, "tap XX 7 after reset");
+    rd_check(16'h180, 32'h0, "MON_CTRL after reset");
+    rd_check(16'h184, 32'h0, "MON_STATUS after reset");
+    rd_check(16'h188, 32'h0, "MON_X after reset");
+    rd_check(16'h190, 32'h0, "SNAP_U after reset");
+    rd_check(16'h600, 32'h0, "tap snapshot after reset");
     check(csr_cfg0 === csr_cfg1 && csr_epoch === 1'b0, "sets after reset");
   endtask
 
@@ -1097,6 +1463,18 @@ module bnq_csr_tb;
     cpr_valid = 0;
     cpr_tag = 0;
     cpr_slip = 0;
+    beat_valid = 0;
+    beat_data = '0;
+    beat_epoch = 0;
+    beat_estart = 0;
+    tb_arrive = 0;
+    mimo_snap = 0;
+    mimo_taps_used = '0;
+    cpr_snap_nco = 0;
+    cpr_snap_theta = '0;
+    cpr_snap_freq = '0;
+    cpr_snap_unw = 0;
+    cpr_snap_u = '0;
     hook_addr = 16'hFFFF;
     hook_overrun = 0;
     hook_sat = 0;
@@ -1120,6 +1498,8 @@ module bnq_csr_tb;
         test_banks();
         test_dp_reset();
         test_counters();
+        test_monitor_estimate();
+        test_monitor_snapshot();
         test_reset_access();
       end
       begin

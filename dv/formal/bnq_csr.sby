@@ -32,7 +32,10 @@ prep -top bnq_csr
 csr.f
 ../../rtl/include/bnq_defs.vh
 ../../rtl/include/bnq_regs.vh
-../../rtl/bnq_csr.v
 ../../rtl/bnq_csr_check.v
+../../rtl/bnq_csr_apb.v
+../../rtl/bnq_csr_regs.v
+../../rtl/bnq_csr_epoch.v
+../../rtl/bnq_csr.v
 bnq_csr_formal.sv
 bnq_csr_formal_bind.sv
