@@ -41,7 +41,7 @@ module bnq_adapt (
   output wire adapt_dd;
   output wire adapt_sing;
   output wire [BNQ_SAT_CNT_W-1:0] adapt_sat_err;
-  output wire [BNQ_SAT_CNT_W-1:0] adapt_sat_loop;
+  output wire [BNQ_LOOP_CNT_W-1:0] adapt_sat_loop;
 
   // SIZES
   localparam ADAPT_FILTERS = 4;
@@ -49,14 +49,10 @@ module bnq_adapt (
   localparam ADAPT_OFF_W = 14;  // slot offset in the epoch, wide enough for the block index mod 4
   localparam ADAPT_BLK_W = 3;
   localparam ADAPT_MU_W = 5;
-  localparam ADAPT_PROD_W = BNQ_ERR_W + BNQ_AGC_W;
   localparam ADAPT_G_W = 36;  // 256 slots of two products
-  localparam ADAPT_DELTA_W = BNQ_TACC_W + 2;  // anything wider clamps the same way
-  localparam ADAPT_SUM_W = ADAPT_DELTA_W + 1;
   localparam ADAPT_FIFO_DEPTH = 128;  // deep enough for the decision-directed reference
   localparam ADAPT_FIFO_AW = 7;
   localparam ADAPT_GEN_W = 4;  // epochs told apart while their slots are in flight
-  localparam ADAPT_CNT_W = 8;
   localparam ADAPT_BLK_MIN_LOG2 = 5;
   localparam ADAPT_ERR_STAGES = 6;
   localparam ADAPT_LAST_STAGE = 10;  // stage whose slot updates the accumulators
@@ -67,12 +63,9 @@ module bnq_adapt (
   localparam ADAPT_Y_W = 2 * BNQ_POLS * BNQ_MIMO_W;  // lane 0 of both polarizations
   localparam ADAPT_DIST_W = 2 * (BNQ_MIMO_W + 1) + 1;  // |d - y|^2 of one polarization
   localparam ADAPT_SING_THR_W = 4;
-
-  localparam signed [ADAPT_SUM_W-1:0] ADAPT_ACC_MAX = (1 <<< (BNQ_TACC_W - 1)) - 1;
-  localparam signed [ADAPT_SUM_W-1:0] ADAPT_ACC_MIN = -(1 <<< (BNQ_TACC_W - 1));
-  localparam signed [ADAPT_G_W-1:0] ADAPT_DELTA_MAX = (1 <<< (ADAPT_DELTA_W - 1)) - 1;
-  localparam signed [ADAPT_G_W-1:0] ADAPT_DELTA_MIN = -(1 <<< (ADAPT_DELTA_W - 1));
-  localparam [BNQ_TAP_W-1:0] ADAPT_TAP_MIN = {1'b1, {(BNQ_TAP_W - 1) {1'b0}}};
+  localparam [ADAPT_BLK_W-1:0] ADAPT_BLK_LONG = 3'd3;  // 256-slot blocks
+  localparam [ADAPT_OFF_W-1:0] ADAPT_SKIP_SLOTS = 128;
+  localparam [ADAPT_OFF_W-1:0] ADAPT_SKIP_LONG = 256;
 
   // Control word carried with every data slot through the error and gradient stages.
   localparam CTL_VALID = 0;
@@ -116,8 +109,8 @@ module bnq_adapt (
   wire adapt_take_apply;
 
   reg [BNQ_TACC_W-1:0] adapt_live_q[0:ADAPT_REALS-1];
-  reg [BNQ_TACC_W-1:0] adapt_cur_q[0:ADAPT_REALS-1];
-  reg [BNQ_TACC_W-1:0] adapt_pend_q[0:ADAPT_REALS-1];
+  wire [ADAPT_REALS*BNQ_TACC_W-1:0] adapt_live;
+  wire [ADAPT_REALS*BNQ_TACC_W-1:0] adapt_pend;
   reg adapt_pend_vld_q;
   reg [1:0] adapt_pend_blk_q;
   reg adapt_cur_new_q;
@@ -168,9 +161,11 @@ module bnq_adapt (
           adapt_live_q[real_i] <= adapt_used
               ? {csr_taps[real_i*BNQ_TAP_W+:BNQ_TAP_W], {BNQ_TACC_FRAC{1'b0}}} : {BNQ_TACC_W{1'b0}};
         end else if (adapt_take_apply) begin
-          adapt_live_q[real_i] <= adapt_pend_q[real_i];
+          adapt_live_q[real_i] <= adapt_pend[real_i*BNQ_TACC_W+:BNQ_TACC_W];
         end
       end
+
+      assign adapt_live[real_i*BNQ_TACC_W+:BNQ_TACC_W] = adapt_live_q[real_i];
 
       assign adapt_taps[real_i*BNQ_TAP_W+:BNQ_TAP_W] = adapt_live_q[real_i][BNQ_TACC_W-1:BNQ_TACC_FRAC];
     end
@@ -211,6 +206,7 @@ module bnq_adapt (
   reg  [  ADAPT_OFF_W-1:0] adapt_out_off_q;
   reg  [ADAPT_FIFO_AW-1:0] adapt_out_idx_q;
   reg  [  ADAPT_GEN_W-1:0] adapt_out_gen_q;
+  wire                     adapt_out_slot;
   wire                     adapt_out_data;
   wire                     adapt_out_estart;
   wire [  ADAPT_OFF_W-1:0] adapt_out_off;
@@ -227,21 +223,41 @@ module bnq_adapt (
   assign adapt_out_en = mimo_tag[BNQ_TAG_EPOCH] ? csr_cfg1[BNQ_CFG_ADAPT_EN] : csr_cfg0[BNQ_CFG_ADAPT_EN];
   assign adapt_out_restart = mimo_tag[BNQ_TAG_EPOCH] ? csr_cfg1[BNQ_CFG_RESTART] : csr_cfg0[BNQ_CFG_RESTART];
   assign adapt_out_dd_en = mimo_tag[BNQ_TAG_EPOCH] ? csr_cfg1[BNQ_CFG_DD_EN] : csr_cfg0[BNQ_CFG_DD_EN];
-  assign adapt_out_data = mimo_valid && !mimo_tag[BNQ_TAG_PAD];
-  assign adapt_out_estart = adapt_out_data && (mimo_tag[BNQ_TAG_ESTART] || !adapt_out_seen_q);
+  assign adapt_out_slot = mimo_valid && !mimo_tag[BNQ_TAG_PAD];
+  assign adapt_out_estart = adapt_out_slot && (mimo_tag[BNQ_TAG_ESTART] || !adapt_out_seen_q);
   assign adapt_out_off = adapt_out_estart ? {ADAPT_OFF_W{1'b0}} : adapt_out_off_q;
   assign adapt_out_mask = ({{(ADAPT_OFF_W - 1) {1'b0}}, 1'b1} << (adapt_out_blk_cfg + ADAPT_BLK_MIN_LOG2))
       - {{(ADAPT_OFF_W - 1) {1'b0}}, 1'b1};
   assign adapt_out_gen = adapt_out_estart ? adapt_out_gen_q + {{(ADAPT_GEN_W - 1) {1'b0}}, 1'b1}
                                           : adapt_out_gen_q;
 
+  // EPOCH AFTER DD
+  // An epoch without DD.EN that follows one with it leaves out its blocks that start before slot 128,
+  // so that the old epoch's last slots can wait for their decisions without a second error pipeline.
+  // Its adaptation then starts at the first block left in, which takes the epoch start.
+  reg                      adapt_last_dd_q;
+  reg                      adapt_skip_q;
+  wire                     adapt_skip_epoch;
+  wire [  ADAPT_OFF_W-1:0] adapt_skip_end;
+  wire                     adapt_out_skip;
+  wire                     adapt_out_resume;
+  wire                     adapt_out_begin;
+
+  assign adapt_skip_epoch = adapt_out_estart ? (adapt_out_seen_q && adapt_last_dd_q && !adapt_out_dd_en)
+                                             : adapt_skip_q;
+  assign adapt_skip_end = (adapt_out_blk_cfg == ADAPT_BLK_LONG) ? ADAPT_SKIP_LONG : ADAPT_SKIP_SLOTS;
+  assign adapt_out_skip = adapt_out_slot && adapt_skip_epoch && (adapt_out_off < adapt_skip_end);
+  assign adapt_out_resume = adapt_out_slot && adapt_skip_epoch && (adapt_out_off == adapt_skip_end);
+  assign adapt_out_data = adapt_out_slot && !adapt_out_skip;
+  assign adapt_out_begin = (adapt_out_estart && !adapt_skip_epoch) || adapt_out_resume;
+
   assign adapt_ctl_out[CTL_VALID] = adapt_out_data;
-  assign adapt_ctl_out[CTL_ESTART] = adapt_out_estart;
+  assign adapt_ctl_out[CTL_ESTART] = adapt_out_begin;
   assign adapt_ctl_out[CTL_FIRST] = (adapt_out_off & adapt_out_mask) == {ADAPT_OFF_W{1'b0}};
   assign adapt_ctl_out[CTL_LAST] = (adapt_out_off & adapt_out_mask) == adapt_out_mask;
   assign adapt_ctl_out[CTL_BLK+:2] = adapt_out_off[adapt_out_blk_cfg+ADAPT_BLK_MIN_LOG2+:2];
   assign adapt_ctl_out[CTL_EPOCH] = mimo_tag[BNQ_TAG_EPOCH];
-  assign adapt_ctl_out[CTL_LOAD] = adapt_out_estart && (adapt_out_restart || !adapt_out_seen_q);
+  assign adapt_ctl_out[CTL_LOAD] = adapt_out_begin && (adapt_out_restart || !adapt_out_seen_q);
   assign adapt_ctl_out[CTL_RDE] = adapt_out_rde;
   assign adapt_ctl_out[CTL_DD] = 1'b0;
   assign adapt_ctl_out[CTL_IDX+:ADAPT_FIFO_AW] = adapt_out_idx_q;
@@ -253,11 +269,15 @@ module bnq_adapt (
       adapt_out_off_q  <= {ADAPT_OFF_W{1'b0}};
       adapt_out_idx_q  <= {ADAPT_FIFO_AW{1'b0}};
       adapt_out_gen_q  <= {ADAPT_GEN_W{1'b0}};
-    end else if (adapt_out_data) begin
+      adapt_last_dd_q  <= 1'b0;
+      adapt_skip_q     <= 1'b0;
+    end else if (adapt_out_slot) begin
       adapt_out_seen_q <= 1'b1;
       adapt_out_off_q  <= adapt_out_off + {{(ADAPT_OFF_W - 1) {1'b0}}, 1'b1};
       adapt_out_idx_q  <= adapt_out_idx_q + {{(ADAPT_FIFO_AW - 1) {1'b0}}, 1'b1};
       adapt_out_gen_q  <= adapt_out_gen;
+      adapt_last_dd_q  <= adapt_out_dd_en;
+      adapt_skip_q     <= adapt_skip_epoch;
     end
   end
 
@@ -273,7 +293,7 @@ module bnq_adapt (
                                                  : csr_cfg0[BNQ_CFG_FMT+:BNQ_FMT_W];
   assign adapt_out_cma_blocks = mimo_tag[BNQ_TAG_EPOCH] ? csr_cfg1[BNQ_CFG_CMA_BLOCKS+:ADAPT_CMA_BLK_W]
                                                         : csr_cfg0[BNQ_CFG_CMA_BLOCKS+:ADAPT_CMA_BLK_W];
-  assign adapt_out_blocks = (adapt_out_estart && adapt_out_restart) ? {ADAPT_BLOCKS_W{1'b0}} : adapt_blocks_q;
+  assign adapt_out_blocks = (adapt_out_begin && adapt_out_restart) ? {ADAPT_BLOCKS_W{1'b0}} : adapt_blocks_q;
   assign adapt_out_rde = (adapt_out_fmt != BNQ_FMT_QPSK)
       && (adapt_out_blocks >= {adapt_out_cma_blocks, {ADAPT_CMA_SCALE_LOG2{1'b0}}});
 
@@ -313,7 +333,6 @@ module bnq_adapt (
       .queue_wdata ({mimo_data[ADAPT_Y_W-1:0], adapt_ctl_out}),
       .queue_pop   (adapt_q_pop),
       .queue_ref   (cpr_fb_ref),
-      .queue_direct(adapt_direct),
       .queue_enter (adapt_q_enter),
       .queue_rdata (adapt_q_rdata),
       .queue_ref_q (adapt_q_ref)
@@ -431,71 +450,19 @@ module bnq_adapt (
 
   assign adapt_sat_err = adapt_sat_err_q;
 
-  // STAGE 8: GRADIENT PRODUCTS
-  // G_qp[k] adds e_q conj(x_p[2m + 7 - k]) over the block.
-  reg signed [ADAPT_G_W-1:0] adapt_g_q[0:ADAPT_REALS-1];
-  genvar q;
-  genvar p;
-  genvar k;
-  generate
-    for (q = 0; q < BNQ_POLS; q = q + 1) begin : g_grad_out
-      for (p = 0; p < BNQ_POLS; p = p + 1) begin : g_grad_in
-        for (k = 0; k < BNQ_NTAPS; k = k + 1) begin : g_grad_tap
-          localparam ADAPT_RE = ((2 * q + p) * BNQ_NTAPS + k) * 2;
-          localparam ADAPT_X = (2 * k + p) * 2 * BNQ_AGC_W;
-          wire signed [BNQ_ERR_W-1:0] adapt_er;
-          wire signed [BNQ_ERR_W-1:0] adapt_ei;
-          wire signed [BNQ_AGC_W-1:0] adapt_xr;
-          wire signed [BNQ_AGC_W-1:0] adapt_xi;
-          reg signed [ADAPT_PROD_W-1:0] adapt_rr_s8;
-          reg signed [ADAPT_PROD_W-1:0] adapt_ii_s8;
-          reg signed [ADAPT_PROD_W-1:0] adapt_ir_s8;
-          reg signed [ADAPT_PROD_W-1:0] adapt_ri_s8;
-          wire signed [ADAPT_G_W-1:0] adapt_gr;
-          wire signed [ADAPT_G_W-1:0] adapt_gi;
-          wire signed [ADAPT_G_W-1:0] adapt_rr;
-          wire signed [ADAPT_G_W-1:0] adapt_ii;
-          wire signed [ADAPT_G_W-1:0] adapt_ir;
-          wire signed [ADAPT_G_W-1:0] adapt_ri;
+  // STAGES 8 AND 9: BLOCK GRADIENTS
+  wire [ADAPT_REALS*ADAPT_G_W-1:0] adapt_grad;
 
-          assign adapt_er = adapt_e_s7[q][BNQ_ERR_W-1:0];
-          assign adapt_ei = adapt_e_s7[q][2*BNQ_ERR_W-1:BNQ_ERR_W];
-          assign adapt_xr = adapt_regr_s7[ADAPT_X+:BNQ_AGC_W];
-          assign adapt_xi = adapt_regr_s7[ADAPT_X+BNQ_AGC_W+:BNQ_AGC_W];
-
-          always @(posedge clk) begin
-            adapt_rr_s8 <= adapt_er * adapt_xr;
-            adapt_ii_s8 <= adapt_ei * adapt_xi;
-            adapt_ir_s8 <= adapt_ei * adapt_xr;
-            adapt_ri_s8 <= adapt_er * adapt_xi;
-          end
-
-          // STAGE 9: BLOCK SUM
-          assign adapt_rr = {
-            {(ADAPT_G_W - ADAPT_PROD_W) {adapt_rr_s8[ADAPT_PROD_W-1]}}, adapt_rr_s8
-          };
-          assign adapt_ii = {
-            {(ADAPT_G_W - ADAPT_PROD_W) {adapt_ii_s8[ADAPT_PROD_W-1]}}, adapt_ii_s8
-          };
-          assign adapt_ir = {
-            {(ADAPT_G_W - ADAPT_PROD_W) {adapt_ir_s8[ADAPT_PROD_W-1]}}, adapt_ir_s8
-          };
-          assign adapt_ri = {
-            {(ADAPT_G_W - ADAPT_PROD_W) {adapt_ri_s8[ADAPT_PROD_W-1]}}, adapt_ri_s8
-          };
-          assign adapt_gr = adapt_ctl_q[8][CTL_FIRST] ? {ADAPT_G_W{1'b0}} : adapt_g_q[ADAPT_RE];
-          assign adapt_gi = adapt_ctl_q[8][CTL_FIRST] ? {ADAPT_G_W{1'b0}} : adapt_g_q[ADAPT_RE+1];
-
-          always @(posedge clk) begin
-            if (adapt_ctl_q[8][CTL_VALID]) begin
-              adapt_g_q[ADAPT_RE]   <= adapt_gr + (adapt_rr + adapt_ii);
-              adapt_g_q[ADAPT_RE+1] <= adapt_gi + (adapt_ir - adapt_ri);
-            end
-          end
-        end
-      end
-    end
-  endgenerate
+  bnq_adapt_grad #(
+      .GRAD_W(ADAPT_G_W)
+  ) u_grad (
+      .clk          (clk),
+      .grad_valid_s8(adapt_ctl_q[8][CTL_VALID]),
+      .grad_first_s8(adapt_ctl_q[8][CTL_FIRST]),
+      .grad_e_s7    ({adapt_e_s7[1], adapt_e_s7[0]}),
+      .grad_regr_s7 (adapt_regr_s7),
+      .grad_sum     (adapt_grad)
+  );
 
   // STAGE 10: BLOCK UPDATE STEP
   wire [      ADAPT_MU_W-1:0] adapt_mu_s9;
@@ -503,7 +470,6 @@ module bnq_adapt (
   wire [                 3:0] adapt_ntaps_s10;
   wire                        adapt_sing_en_s10;
   wire [ADAPT_SING_THR_W-1:0] adapt_sing_thr_s10;
-  reg  [   ADAPT_DELTA_W-1:0] adapt_delta_q      [0:ADAPT_REALS-1];
 
   assign adapt_mu_s9 = adapt_ctl_q[9][CTL_EPOCH]
       ? (adapt_ctl_q[9][CTL_DD] ? csr_cfg1[BNQ_CFG_MU_DD+:ADAPT_MU_W] : csr_cfg1[BNQ_CFG_MU_CMA+:ADAPT_MU_W])
@@ -519,19 +485,16 @@ module bnq_adapt (
   // An epoch start reloads the accumulators from the live taps. While a singularity check still reads
   // them, the reload waits for its decision, which is safe because the next block end is at least 32
   // slots away.
-  wire                   adapt_block_end;
-  wire                   adapt_cur_reset;
-  wire                   adapt_sing_busy;
-  wire                   adapt_sing_done;
-  wire                   adapt_sing_hit;
-  wire                   adapt_sing_free;
-  wire                   adapt_rebuild;
-  reg                    adapt_reset_wait_q;
-  reg  [            3:0] adapt_cur_ntaps_q;
-  reg  [ADAPT_REALS-1:0] adapt_clamp_q;
-  wire [ BNQ_TACC_W-1:0] adapt_next_cur     [0:ADAPT_REALS-1];
-  wire [ BNQ_TAPS_W-1:0] adapt_cur_taps;
-  wire                   adapt_hand_over;
+  wire                  adapt_block_end;
+  wire                  adapt_cur_reset;
+  wire                  adapt_sing_busy;
+  wire                  adapt_sing_done;
+  wire                  adapt_sing_hit;
+  wire                  adapt_sing_free;
+  wire                  adapt_rebuild;
+  reg                   adapt_reset_wait_q;
+  wire [BNQ_TAPS_W-1:0] adapt_cur_taps;
+  wire                  adapt_hand_over;
 
   assign adapt_block_end = adapt_ctl_q[10][CTL_VALID] && adapt_ctl_q[10][CTL_LAST] && adapt_en_s10;
   assign adapt_sing_free = !adapt_sing_busy || adapt_sing_done;
@@ -542,100 +505,32 @@ module bnq_adapt (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       adapt_reset_wait_q <= 1'b0;
-      adapt_cur_ntaps_q  <= 4'd0;
     end else begin
       if (adapt_cur_reset) begin
         adapt_reset_wait_q <= 1'b0;
       end else if (adapt_ctl_q[10][CTL_VALID] && adapt_ctl_q[10][CTL_ESTART]) begin
         adapt_reset_wait_q <= 1'b1;
       end
-      if (adapt_block_end) begin
-        adapt_cur_ntaps_q <= adapt_ntaps_s10;
-      end
     end
   end
 
-  generate
-    for (real_i = 0; real_i < ADAPT_REALS; real_i = real_i + 1) begin : g_acc
-      localparam ADAPT_F = real_i / (2 * BNQ_NTAPS);
-      localparam ADAPT_K = (real_i / 2) % BNQ_NTAPS;
-      localparam ADAPT_C = real_i % 2;
-      localparam ADAPT_DIST = (ADAPT_K > BNQ_TAP_CENTER) ? ADAPT_K - BNQ_TAP_CENTER : BNQ_TAP_CENTER - ADAPT_K;
-      // Orthogonal complement: h_yx[k] = -conj(h_xy[14-k]), h_yy[k] = conj(h_xx[14-k]).
-      localparam ADAPT_Y_TAP = ADAPT_F >= 2;
-      localparam ADAPT_SRC = ((ADAPT_F == 2 ? 1 : 0) * BNQ_NTAPS + (BNQ_NTAPS - 1 - ADAPT_K)) * 2 + ADAPT_C;
-      localparam ADAPT_NEG = (ADAPT_F == 2 && ADAPT_C == 0) || (ADAPT_F == 3 && ADAPT_C == 1);
-      wire signed [ADAPT_G_W-1:0] adapt_step;
-      wire signed [ADAPT_SUM_W-1:0] adapt_sum;
-      wire adapt_used;
-      wire adapt_cur_used;
-      wire adapt_high;
-      wire adapt_low;
-      wire [BNQ_TAP_W-1:0] adapt_src_tap;
-      wire adapt_src_min;
-      wire [BNQ_TACC_W-1:0] adapt_rebuilt;
-      wire adapt_swap;
-
-      assign adapt_step = adapt_g_q[real_i] >>> adapt_mu_s9;
-
-      always @(posedge clk) begin
-        if (adapt_step > ADAPT_DELTA_MAX) begin
-          adapt_delta_q[real_i] <= ADAPT_DELTA_MAX[ADAPT_DELTA_W-1:0];
-        end else if (adapt_step < ADAPT_DELTA_MIN) begin
-          adapt_delta_q[real_i] <= ADAPT_DELTA_MIN[ADAPT_DELTA_W-1:0];
-        end else begin
-          adapt_delta_q[real_i] <= adapt_step[ADAPT_DELTA_W-1:0];
-        end
-      end
-
-      assign adapt_used = (2 * ADAPT_DIST + 1) <= adapt_ntaps_s10;
-      assign adapt_cur_used = (2 * ADAPT_DIST + 1) <= adapt_cur_ntaps_q;
-      assign adapt_sum = $signed(
-          {{(ADAPT_SUM_W - BNQ_TACC_W) {adapt_cur_q[real_i][BNQ_TACC_W-1]}}, adapt_cur_q[real_i]}
-      ) + $signed(
-          {adapt_delta_q[real_i][ADAPT_DELTA_W-1], adapt_delta_q[real_i]}
-      );
-      assign adapt_high = adapt_sum > ADAPT_ACC_MAX;
-      assign adapt_low = adapt_sum < ADAPT_ACC_MIN;
-
-      // A negated tap of -2048 does not fit, so it clamps to the top of the accumulator range.
-      assign adapt_src_tap = adapt_cur_q[ADAPT_SRC][BNQ_TACC_W-1:BNQ_TACC_FRAC];
-      assign adapt_src_min = ADAPT_NEG && (adapt_src_tap == ADAPT_TAP_MIN);
-      assign adapt_rebuilt = adapt_src_min ? ADAPT_ACC_MAX[BNQ_TACC_W-1:0]
-          : {ADAPT_NEG ? -adapt_src_tap : adapt_src_tap, {BNQ_TACC_FRAC{1'b0}}};
-      assign adapt_swap = ADAPT_Y_TAP && adapt_rebuild && adapt_cur_used;
-      assign adapt_next_cur[real_i] = adapt_swap ? adapt_rebuilt : adapt_cur_q[real_i];
-
-      assign adapt_cur_taps[real_i*BNQ_TAP_W+:BNQ_TAP_W] = adapt_cur_used
-          ? adapt_cur_q[real_i][BNQ_TACC_W-1:BNQ_TACC_FRAC] : {BNQ_TAP_W{1'b0}};
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          adapt_cur_q[real_i]   <= {BNQ_TACC_W{1'b0}};
-          adapt_clamp_q[real_i] <= 1'b0;
-        end else begin
-          adapt_clamp_q[real_i] <= (adapt_block_end && adapt_used && (adapt_high || adapt_low))
-              || (adapt_swap && adapt_src_min);
-          if (adapt_cur_reset) begin
-            adapt_cur_q[real_i] <= adapt_live_q[real_i];
-          end else if (adapt_block_end && adapt_used) begin
-            adapt_cur_q[real_i] <= adapt_high ? ADAPT_ACC_MAX[BNQ_TACC_W-1:0]
-                : adapt_low ? ADAPT_ACC_MIN[BNQ_TACC_W-1:0] : adapt_sum[BNQ_TACC_W-1:0];
-          end else begin
-            adapt_cur_q[real_i] <= adapt_next_cur[real_i];
-          end
-        end
-      end
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          adapt_pend_q[real_i] <= {BNQ_TACC_W{1'b0}};
-        end else if (adapt_hand_over) begin
-          adapt_pend_q[real_i] <= adapt_next_cur[real_i];
-        end
-      end
-    end
-  endgenerate
+  bnq_adapt_tap #(
+      .GRAD_W(ADAPT_G_W)
+  ) u_tap (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .tap_grad     (adapt_grad),
+      .tap_mu_s9    (adapt_mu_s9),
+      .tap_block_end(adapt_block_end),
+      .tap_ntaps_s10(adapt_ntaps_s10),
+      .tap_reload   (adapt_cur_reset),
+      .tap_live     (adapt_live),
+      .tap_rebuild  (adapt_rebuild),
+      .tap_hand_over(adapt_hand_over),
+      .tap_cur_taps (adapt_cur_taps),
+      .tap_pend     (adapt_pend),
+      .tap_sat_loop (adapt_sat_loop)
+  );
 
   // SINGULARITY CHECK
   bnq_adapt_sing u_sing (
@@ -683,34 +578,5 @@ module bnq_adapt (
       end
     end
   end
-
-  // LOOP SATURATION COUNT
-  // One update can clamp all 120 values, more than the port carries in a cycle, so the count drains.
-  reg [ADAPT_CNT_W-1:0] adapt_loop_debt_q;
-  reg [ADAPT_CNT_W-1:0] adapt_clamp_count;
-  wire [ADAPT_CNT_W-1:0] adapt_loop_total;
-  wire [ADAPT_CNT_W-1:0] adapt_loop_out;
-  integer clamp_i;
-
-  always @* begin
-    adapt_clamp_count = {ADAPT_CNT_W{1'b0}};
-    for (clamp_i = 0; clamp_i < ADAPT_REALS; clamp_i = clamp_i + 1) begin
-      adapt_clamp_count = adapt_clamp_count + {{(ADAPT_CNT_W - 1) {1'b0}}, adapt_clamp_q[clamp_i]};
-    end
-  end
-
-  assign adapt_loop_total = adapt_loop_debt_q + adapt_clamp_count;
-  assign adapt_loop_out = (adapt_loop_total > {{(ADAPT_CNT_W - BNQ_SAT_CNT_W) {1'b0}}, {BNQ_SAT_CNT_W{1'b1}}})
-      ? {{(ADAPT_CNT_W - BNQ_SAT_CNT_W) {1'b0}}, {BNQ_SAT_CNT_W{1'b1}}} : adapt_loop_total;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      adapt_loop_debt_q <= {ADAPT_CNT_W{1'b0}};
-    end else begin
-      adapt_loop_debt_q <= adapt_loop_total - adapt_loop_out;
-    end
-  end
-
-  assign adapt_sat_loop = adapt_loop_out[BNQ_SAT_CNT_W-1:0];
 
 endmodule

@@ -8,7 +8,6 @@ module bnq_adapt_queue #(
     queue_wdata,
     queue_pop,
     queue_ref,
-    queue_direct,
     queue_enter,
     queue_rdata,
     queue_ref_q
@@ -18,7 +17,6 @@ module bnq_adapt_queue #(
 
   localparam QUEUE_DEPTH = 128;  // covers the decision delay at one slot per clock
   localparam QUEUE_AW = 7;
-  localparam QUEUE_OCC_W = QUEUE_AW + 1;
 
   input wire clk;
   input wire rst_n;
@@ -26,22 +24,18 @@ module bnq_adapt_queue #(
   input wire [QUEUE_W-1:0] queue_wdata;
   input wire queue_pop;  // decision of the oldest waiting slot
   input wire [BNQ_FB_W-1:0] queue_ref;
-  input wire queue_direct;  // a slot that needs no decision enters the pipeline this cycle
   output wire queue_enter;
   output wire [QUEUE_W-1:0] queue_rdata;
   output reg [BNQ_FB_W-1:0] queue_ref_q;
 
   // POINTERS AND COUNTS
-  // A slot whose decision came back enters the pipeline in the next cycle. A slot that needs none
-  // enters at once, and the slots still waiting then are older and are dropped when their decision
-  // returns, because their block updates could no longer land.
+  // A slot whose decision came back enters the pipeline in the next cycle. Slots that need none never
+  // meet a waiting one, because an epoch without DD after one with it leaves out its first slots.
   reg [QUEUE_AW-1:0] queue_wr_q;
   reg [QUEUE_AW-1:0] queue_rd_q;
-  reg [QUEUE_OCC_W-1:0] queue_occ_q;  // pushed and not yet entered or dropped
-  reg [QUEUE_OCC_W-1:0] queue_drop_q;
   reg queue_pop_q;
 
-  assign queue_enter = queue_pop_q && !queue_direct && (queue_drop_q == {QUEUE_OCC_W{1'b0}});
+  assign queue_enter = queue_pop_q;
 
   bnq_ram_1r1w #(
       .DEPTH(QUEUE_DEPTH),
@@ -58,11 +52,9 @@ module bnq_adapt_queue #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      queue_wr_q   <= {QUEUE_AW{1'b0}};
-      queue_rd_q   <= {QUEUE_AW{1'b0}};
-      queue_occ_q  <= {QUEUE_OCC_W{1'b0}};
-      queue_drop_q <= {QUEUE_OCC_W{1'b0}};
-      queue_pop_q  <= 1'b0;
+      queue_wr_q  <= {QUEUE_AW{1'b0}};
+      queue_rd_q  <= {QUEUE_AW{1'b0}};
+      queue_pop_q <= 1'b0;
     end else begin
       if (queue_push) begin
         queue_wr_q <= queue_wr_q + {{(QUEUE_AW - 1) {1'b0}}, 1'b1};
@@ -71,13 +63,6 @@ module bnq_adapt_queue #(
         queue_rd_q <= queue_rd_q + {{(QUEUE_AW - 1) {1'b0}}, 1'b1};
       end
       queue_pop_q <= queue_pop;
-      queue_occ_q <= queue_occ_q + {{(QUEUE_OCC_W - 1) {1'b0}}, queue_push}
-          - {{(QUEUE_OCC_W - 1) {1'b0}}, queue_pop_q};
-      if (queue_direct) begin
-        queue_drop_q <= queue_occ_q - {{(QUEUE_OCC_W - 1) {1'b0}}, queue_pop_q};
-      end else if (queue_pop_q && (queue_drop_q != {QUEUE_OCC_W{1'b0}})) begin
-        queue_drop_q <= queue_drop_q - {{(QUEUE_OCC_W - 1) {1'b0}}, 1'b1};
-      end
     end
   end
 

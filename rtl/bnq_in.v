@@ -12,9 +12,12 @@ module bnq_in (
     csr_enable,
     csr_epoch,
     csr_land_ok,
+    drain_hold,
+    mon_snap_arm,
     out_time,
     in_land,
     in_fresh,
+    in_snap,
     in_valid,
     in_tag,
     in_data,
@@ -57,9 +60,12 @@ module bnq_in (
   input wire csr_enable;
   input wire csr_epoch;
   input wire csr_land_ok;
+  input wire drain_hold;  // the datapath reset waits for the slots in flight
+  input wire mon_snap_arm;
   input wire [BNQ_TIME_W-1:0] out_time;
   output wire in_land;
   output wire in_fresh;  // no beat kept since the reset, as seen by an arriving beat
+  output wire in_snap;  // the arriving beat takes the snapshot mark
 
   // SLOTS
   output wire in_valid;
@@ -96,7 +102,7 @@ module bnq_in (
   wire in_drop = in_arrive && in_full && !in_sof;
   wire in_accept = in_arrive && !in_drop;
 
-  assign s_axis_tready = rst_n && csr_enable;
+  assign s_axis_tready = rst_n && csr_enable && !drain_hold;
   assign in_beat = in_arrive;
   assign in_overrun = in_arrive && in_full;
 
@@ -160,7 +166,8 @@ module bnq_in (
   localparam IN_REC_SEG = 4;
   localparam IN_REC_ESTART = 5;
   localparam IN_REC_SSTART = 6;
-  localparam IN_REC_FLAGS = 7;
+  localparam IN_REC_SNAP = 7;
+  localparam IN_REC_FLAGS = 8;
 
   wire [IN_REC_FLAGS-1:0] in_arrive_flags;
   assign in_arrive_flags[IN_REC_SOF] = in_sof;
@@ -180,6 +187,11 @@ module bnq_in (
   reg [IN_REC_FLAGS-1:0] in_wait_flags_q;
   reg [BNQ_TIME_W-1:0] in_wait_stamp_q;
 
+  // SNAPSHOT MARK
+  // A replacing beat inherits the mark of the beat it replaces, like a landing.
+  assign in_snap = in_accept && mon_snap_arm;
+  assign in_arrive_flags[IN_REC_SNAP] = in_snap || (in_replace && in_wait_flags_q[IN_REC_SNAP]);
+
   wire [BNQ_CFG_W-1:0] in_cut_cfg = in_cut_flags_q[IN_REC_EPOCH] ? csr_cfg1 : csr_cfg0;
   wire [BNQ_RATE_W-1:0] in_cut_rate = in_cut_cfg[BNQ_CFG_RATE+:BNQ_RATE_W];
   reg [IN_SLOT_W-1:0] in_cut_last_slot;
@@ -192,10 +204,14 @@ module bnq_in (
     endcase
   end
 
-  wire in_cut_first = in_cut_valid_q && (in_cut_slot_q == {IN_SLOT_W{1'b0}});
-  wire in_cut_done = in_cut_valid_q && (in_cut_slot_q == in_cut_last_slot);
-  wire in_cut_free = !in_cut_valid_q || in_cut_done;
-  wire in_take_wait = in_cut_free && in_wait_valid_q && !in_replace;
+  // A beat that would start its cutting after the write that sets DP_RESET is dropped with the waiting
+  // one, so the datapath finishes exactly the beats that entered the cutter before the write.
+  wire in_kill = drain_hold && in_cut_valid_q && (in_cut_slot_q == {IN_SLOT_W{1'b0}});
+  wire in_cut_live = in_cut_valid_q && !in_kill;
+  wire in_cut_first = in_cut_live && (in_cut_slot_q == {IN_SLOT_W{1'b0}});
+  wire in_cut_done = in_cut_live && (in_cut_slot_q == in_cut_last_slot);
+  wire in_cut_free = !in_cut_live || in_cut_done;
+  wire in_take_wait = in_cut_free && in_wait_valid_q && !in_replace && !drain_hold;
   wire in_take_arrival = in_cut_free && in_accept && !in_take_wait;
   wire in_hold_arrival = !in_cut_free && in_accept;
 
@@ -213,7 +229,10 @@ module bnq_in (
         in_cut_slot_q <= in_cut_slot_q + 1'b1;
       end
 
-      if (in_hold_arrival) begin
+      if (drain_hold) begin
+        in_wait_valid_q <= 1'b0;
+        in_wait_land_q  <= 1'b0;
+      end else if (in_hold_arrival) begin
         in_wait_valid_q <= 1'b1;
         in_wait_land_q  <= in_mark;
       end else if (in_cut_free) begin
@@ -260,10 +279,31 @@ module bnq_in (
   assign in_short = in_cut_first && in_cut_flags_q[IN_REC_SHORT];
 
   // DRAIN PADS
+  // The datapath reset drains the windows as a tlast does, once the beat in the cutter is done.
   reg [IN_PAD_W-1:0] in_pads_q;
   reg in_pad_epoch_q;
   reg in_pad_seg_q;
-  wire in_pad = !in_cut_valid_q && (in_pads_q != {IN_PAD_W{1'b0}});
+  reg in_last_epoch_q;
+  reg in_last_seg_q;
+  reg in_drained_q;
+  wire in_pad = !in_cut_live && (in_pads_q != {IN_PAD_W{1'b0}});
+  wire in_drain_start = drain_hold && !in_drained_q && in_cut_free;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_last_epoch_q <= 1'b0;
+      in_last_seg_q   <= 1'b0;
+      in_drained_q    <= 1'b0;
+    end else begin
+      if (in_cut_live) begin
+        in_last_epoch_q <= in_cut_flags_q[IN_REC_EPOCH];
+        in_last_seg_q   <= in_cut_flags_q[IN_REC_SEG];
+      end
+      if (in_drain_start) begin
+        in_drained_q <= 1'b1;
+      end
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -276,6 +316,10 @@ module bnq_in (
       in_pads_q      <= IN_PADS;
       in_pad_epoch_q <= in_cut_flags_q[IN_REC_EPOCH];
       in_pad_seg_q   <= in_cut_flags_q[IN_REC_SEG];
+    end else if (in_drain_start) begin
+      in_pads_q      <= IN_PADS;
+      in_pad_epoch_q <= in_cut_live ? in_cut_flags_q[IN_REC_EPOCH] : in_last_epoch_q;
+      in_pad_seg_q   <= in_cut_live ? in_cut_flags_q[IN_REC_SEG] : in_last_seg_q;
     end else if (in_pad) begin
       in_pads_q <= in_pads_q - 1'b1;
     end
@@ -286,7 +330,7 @@ module bnq_in (
 
   always @(*) begin
     in_cut_tag = {BNQ_TAG_W{1'b0}};
-    if (in_cut_valid_q) begin
+    if (in_cut_live) begin
       in_cut_tag[BNQ_TAG_EPOCH]  = in_cut_flags_q[IN_REC_EPOCH];
       in_cut_tag[BNQ_TAG_SEG]    = in_cut_flags_q[IN_REC_SEG];
       in_cut_tag[BNQ_TAG_SOF]    = in_cut_first && in_cut_flags_q[IN_REC_SOF];
@@ -294,6 +338,7 @@ module bnq_in (
       in_cut_tag[BNQ_TAG_LAST]   = in_cut_done && in_cut_flags_q[IN_REC_LAST];
       in_cut_tag[BNQ_TAG_ESTART] = in_cut_first && in_cut_flags_q[IN_REC_ESTART];
       in_cut_tag[BNQ_TAG_SSTART] = in_cut_first && in_cut_flags_q[IN_REC_SSTART];
+      in_cut_tag[BNQ_TAG_SNAP]   = in_cut_first && in_cut_flags_q[IN_REC_SNAP];
     end else begin
       in_cut_tag[BNQ_TAG_PAD]   = 1'b1;
       in_cut_tag[BNQ_TAG_EPOCH] = in_pad_epoch_q;
@@ -341,14 +386,14 @@ module bnq_in (
       in_valid_s1 <= 1'b0;
       in_tag_s1   <= {BNQ_TAG_W{1'b0}};
     end else begin
-      in_valid_s1 <= in_cut_valid_q || in_pad;
+      in_valid_s1 <= in_cut_live || in_pad;
       in_tag_s1   <= in_cut_tag;
     end
   end
 
   always @(posedge clk) begin
     for (value = 0; value < BNQ_SAMPLES; value = value + 1) begin
-      if (in_cut_valid_q) begin
+      if (in_cut_live) begin
         in_x_s1[0][value*2*BNQ_IN_W+:2*BNQ_IN_W] <= in_slot_sample[value][0+:2*BNQ_IN_W];
         in_x_s1[1][value*2*BNQ_IN_W+:2*BNQ_IN_W] <= in_slot_sample[value][2*BNQ_IN_W+:2*BNQ_IN_W];
       end else begin

@@ -13,6 +13,7 @@ module bnq_out (
     mlp_done,
     in_stamp_valid,
     in_stamp,
+    drain_hold,
     out_time,
     m_axis_tvalid,
     m_axis_tdata,
@@ -21,7 +22,9 @@ module bnq_out (
     out_beat,
     out_late,
     out_epoch_done,
-    out_sat
+    out_sat,
+    out_beat_epoch,
+    out_beat_estart
 );
 
   `include "bnq_defs.vh"
@@ -34,7 +37,7 @@ module bnq_out (
   localparam OUT_DEPTH = 128;  // beats between arrival stamp and release
   localparam OUT_ADDR_W = 7;
   localparam OUT_PTR_W = OUT_ADDR_W + 1;
-  localparam OUT_WORD_W = BNQ_M_TDATA_W + BNQ_M_TUSER_W + 2;
+  localparam OUT_WORD_W = BNQ_M_TDATA_W + BNQ_M_TUSER_W + 4;
 
   // TUSER AND RELEASE WORD FIELDS
   localparam OUT_USER_SOF = 0;
@@ -44,6 +47,8 @@ module bnq_out (
   localparam OUT_WORD_USER = BNQ_M_TDATA_W;
   localparam OUT_WORD_LAST = BNQ_M_TDATA_W + BNQ_M_TUSER_W;
   localparam OUT_WORD_DONE = OUT_WORD_LAST + 1;
+  localparam OUT_WORD_EPOCH = OUT_WORD_DONE + 1;
+  localparam OUT_WORD_ESTART = OUT_WORD_EPOCH + 1;
 
   localparam signed [OUT_SUM_W-1:0] OUT_MAX = (1 <<< (BNQ_OUT_W - 1)) - 1;
   localparam signed [OUT_SUM_W-1:0] OUT_MIN = -(1 <<< (BNQ_OUT_W - 1));
@@ -68,19 +73,24 @@ module bnq_out (
   // ARRIVAL STAMPS
   input wire in_stamp_valid;
   input wire [BNQ_TIME_W-1:0] in_stamp;
+  input wire drain_hold;  // beats not yet released are lost to the datapath reset
   output wire [BNQ_TIME_W-1:0] out_time;
 
   // OUTPUT STREAM
-  output reg m_axis_tvalid;
+  output wire m_axis_tvalid;
   output reg [BNQ_M_TDATA_W-1:0] m_axis_tdata;
   output reg [BNQ_M_TUSER_W-1:0] m_axis_tuser;
   output reg m_axis_tlast;
 
   // EVENTS
-  output reg out_beat;
-  output reg out_late;
-  output reg out_epoch_done;
+  output wire out_beat;
+  output wire out_late;
+  output wire out_epoch_done;
   output reg [BNQ_SAT_CNT_W-1:0] out_sat;
+
+  // BEAT ON M_AXIS FOR THE MONITOR
+  output reg out_beat_epoch;
+  output reg out_beat_estart;  // first beat of an epoch or after either reset
 
   genvar value;
   integer index;
@@ -151,6 +161,8 @@ module bnq_out (
   reg out_slip_s1;
   reg out_nocorr_s1;
   reg out_done_s1;
+  reg out_epoch_s1;
+  reg out_estart_s1;
   reg [BNQ_RATE_W-1:0] out_rate_s1;
 
   always @(posedge clk or negedge rst_n) begin
@@ -162,6 +174,8 @@ module bnq_out (
       out_slip_s1   <= 1'b0;
       out_nocorr_s1 <= 1'b0;
       out_done_s1   <= 1'b0;
+      out_epoch_s1  <= 1'b0;
+      out_estart_s1 <= 1'b0;
       out_rate_s1   <= BNQ_RATE_4;
     end else begin
       out_data_s1   <= out_data;
@@ -171,6 +185,8 @@ module bnq_out (
       out_slip_s1   <= |mlp_slip;
       out_nocorr_s1 <= mlp_nocorr;
       out_done_s1   <= mlp_done;
+      out_epoch_s1  <= out_epoch;
+      out_estart_s1 <= mlp_tag[BNQ_TAG_ESTART];
       out_rate_s1   <= out_rate;
     end
   end
@@ -183,6 +199,7 @@ module bnq_out (
   reg out_beat_slip_q;
   reg out_beat_nocorr_q;
   reg out_beat_done_q;
+  reg out_beat_estart_q;
   reg [OUT_SLOT_W-1:0] out_last_pos_s1;
 
   always @(*) begin
@@ -220,6 +237,7 @@ module bnq_out (
   wire out_slip_beat_s1 = out_slip_s1 || (!out_first_s1 && out_beat_slip_q);
   wire out_nocorr_beat_s1 = out_nocorr_s1 || (!out_first_s1 && out_beat_nocorr_q);
   wire out_done_beat_s1 = out_done_s1 || (!out_first_s1 && out_beat_done_q);
+  wire out_estart_beat_s1 = out_first_s1 ? out_estart_s1 : out_beat_estart_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -229,6 +247,7 @@ module bnq_out (
       out_beat_slip_q   <= 1'b0;
       out_beat_nocorr_q <= 1'b0;
       out_beat_done_q   <= 1'b0;
+      out_beat_estart_q <= 1'b0;
     end else if (out_data_s1) begin
       out_pos_q         <= out_pos_s1;
       out_beat_sof_q    <= out_sof_beat_s1;
@@ -236,6 +255,7 @@ module bnq_out (
       out_beat_slip_q   <= out_slip_beat_s1;
       out_beat_nocorr_q <= out_nocorr_beat_s1;
       out_beat_done_q   <= out_done_beat_s1;
+      out_beat_estart_q <= out_estart_beat_s1;
     end
   end
 
@@ -268,7 +288,7 @@ module bnq_out (
       .clk  (clk),
       .we   (out_complete_s1),
       .waddr(out_write_ptr_q[OUT_ADDR_W-1:0]),
-      .wdata({out_done_beat_s1, out_last_s1, out_user_s1, out_merged_s1}),
+      .wdata({out_estart_beat_s1, out_epoch_s1, out_done_beat_s1, out_last_s1, out_user_s1, out_merged_s1}),
       .re   (out_read),
       .raddr(out_read_ptr_q[OUT_ADDR_W-1:0]),
       .rdata(out_head_word)
@@ -333,22 +353,31 @@ module bnq_out (
   assign out_release = out_head_valid_q && out_stamped && out_reached;
 
   // OUTPUT REGISTERS
+  reg out_valid_q;
+  reg out_beat_q;
+  reg out_late_q;
+  reg out_done_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      m_axis_tvalid  <= 1'b0;
+      out_valid_q    <= 1'b0;
       m_axis_tuser   <= {BNQ_M_TUSER_W{1'b0}};
       m_axis_tlast   <= 1'b0;
-      out_beat       <= 1'b0;
-      out_late       <= 1'b0;
-      out_epoch_done <= 1'b0;
+      out_beat_epoch <= 1'b0;
+      out_beat_estart <= 1'b0;
+      out_beat_q     <= 1'b0;
+      out_late_q     <= 1'b0;
+      out_done_q     <= 1'b0;
     end else begin
-      m_axis_tvalid  <= out_release;
-      out_beat       <= out_release;
-      out_late       <= out_release && out_behind;
-      out_epoch_done <= out_release && out_head_word[OUT_WORD_DONE];
+      out_valid_q    <= out_release;
+      out_beat_q     <= out_release;
+      out_late_q     <= out_release && out_behind;
+      out_done_q     <= out_release && out_head_word[OUT_WORD_DONE];
       if (out_release) begin
         m_axis_tuser <= out_head_word[OUT_WORD_USER+:BNQ_M_TUSER_W];
         m_axis_tlast <= out_head_word[OUT_WORD_LAST];
+        out_beat_epoch <= out_head_word[OUT_WORD_EPOCH];
+        out_beat_estart <= out_head_word[OUT_WORD_ESTART];
       end
     end
   end
@@ -358,6 +387,12 @@ module bnq_out (
       m_axis_tdata <= out_head_word[0+:BNQ_M_TDATA_W];
     end
   end
+
+  // The write that sets DP_RESET stops every release from the next cycle on.
+  assign m_axis_tvalid  = out_valid_q && !drain_hold;
+  assign out_beat       = out_beat_q && !drain_hold;
+  assign out_late       = out_late_q && !drain_hold;
+  assign out_epoch_done = out_done_q && !drain_hold;
 
   // SATURATION COUNT
   reg [BNQ_SAT_CNT_W-1:0] out_clip_count;

@@ -26,10 +26,13 @@ module bnq_top (
 );
 
   `include "bnq_defs.vh"
+  `include "bnq_regs.vh"
 
   // RESETS
   wire rst_sync_n;
   wire dp_rst_n;
+  wire drain_hold;
+  wire drain_dp_rst_n;
 
   // SETTINGS
   wire [BNQ_CFG_W-1:0] csr_cfg0;
@@ -41,6 +44,7 @@ module bnq_top (
   wire csr_epoch;
   wire csr_land_ok;
   wire csr_cnt_clear;
+  wire csr_snap;
 
   // REGISTER SIDE PORTS
   wire csr_wm_req;
@@ -50,11 +54,18 @@ module bnq_top (
   wire wm_ack;
   wire [31:0] wm_rdata;
   wire [7:0] csr_mon_addr;
+  wire csr_mon_write;
+  wire [BNQ_MON_BLK_W-1:0] csr_mon_wdata;
+  wire [5:0] csr_tap_word;
   wire [31:0] mon_rdata;
+  wire [31:0] est_rdata;
+  wire [31:0] snap_rdata;
+  wire [31:0] snap_tap_rdata;
 
   // INPUT
   wire in_land;
   wire in_fresh;
+  wire in_snap;
   wire in_valid;
   wire [BNQ_TAG_W-1:0] in_tag;
   wire [BNQ_IN_DATA_W-1:0] in_data;
@@ -74,13 +85,15 @@ module bnq_top (
   wire [BNQ_TAG_W-1:0] mimo_tag;
   wire [BNQ_SYM_DATA_W-1:0] mimo_data;
   wire [BNQ_SAT_CNT_W-1:0] mimo_sat;
+  wire mimo_snap;
+  wire [BNQ_TAPS_W-1:0] mimo_taps_used;
 
   // ADAPTATION
   wire [BNQ_TAPS_W-1:0] adapt_taps;
   wire adapt_dd;
   wire adapt_sing;
   wire [BNQ_SAT_CNT_W-1:0] adapt_sat_err;
-  wire [BNQ_SAT_CNT_W-1:0] adapt_sat_loop;
+  wire [BNQ_LOOP_CNT_W-1:0] adapt_sat_loop;
 
   // CARRIER RECOVERY
   wire cpr_valid;
@@ -93,6 +106,11 @@ module bnq_top (
   wire [BNQ_SAT_CNT_W-1:0] cpr_sat_nco;
   wire [BNQ_SAT_CNT_W-1:0] cpr_sat_out;
   wire [BNQ_SAT_CNT_W-1:0] cpr_sat_loop;
+  wire cpr_snap_nco;
+  wire [BNQ_NCO_W-1:0] cpr_snap_theta;
+  wire [BNQ_NCO_W-1:0] cpr_snap_freq;
+  wire cpr_snap_unw;
+  wire [BNQ_POLS*BNQ_PHASE_W-1:0] cpr_snap_u;
 
   // NETWORK AND WEIGHTS
   wire mlp_load_req;
@@ -111,8 +129,8 @@ module bnq_top (
   wire mlp_loaded;
   wire mlp_bank;
   wire [BNQ_SAT_CNT_W-1:0] mlp_sat_in;
-  wire [BNQ_SAT_CNT_W-1:0] mlp_sat_hid;
-  wire [BNQ_SAT_CNT_W-1:0] mlp_sat_out;
+  wire [BNQ_HID_CNT_W-1:0] mlp_sat_hid;
+  wire [BNQ_MLP_OUT_CNT_W-1:0] mlp_sat_out;
 
   // OUTPUT
   wire [BNQ_TIME_W-1:0] out_time;
@@ -120,10 +138,13 @@ module bnq_top (
   wire out_late;
   wire out_epoch_done;
   wire [BNQ_SAT_CNT_W-1:0] out_sat;
+  wire out_beat_epoch;
+  wire out_beat_estart;
 
   // MONITOR
   wire mon_sat_evt;
   wire mon_slip_evt;
+  wire mon_snap_arm;
 
   bnq_rst_sync u_rst_sync (
       .clk       (clk),
@@ -153,6 +174,7 @@ module bnq_top (
       .csr_epoch     (csr_epoch),
       .csr_land_ok   (csr_land_ok),
       .csr_cnt_clear (csr_cnt_clear),
+      .csr_snap      (csr_snap),
       .csr_wm_req    (csr_wm_req),
       .csr_wm_write  (csr_wm_write),
       .csr_wm_addr   (csr_wm_addr),
@@ -160,7 +182,13 @@ module bnq_top (
       .wm_ack        (wm_ack),
       .wm_rdata      (wm_rdata),
       .csr_mon_addr  (csr_mon_addr),
+      .csr_mon_write (csr_mon_write),
+      .csr_mon_wdata (csr_mon_wdata),
+      .csr_tap_word  (csr_tap_word),
       .mon_rdata     (mon_rdata),
+      .est_rdata     (est_rdata),
+      .snap_rdata    (snap_rdata),
+      .snap_tap_rdata(snap_tap_rdata),
       .in_land       (in_land),
       .in_fresh      (in_fresh),
       .in_overrun    (in_overrun),
@@ -175,9 +203,17 @@ module bnq_top (
       .mlp_bank      (mlp_bank)
   );
 
+  bnq_rst_drain u_rst_drain (
+      .clk           (clk),
+      .rst_n         (rst_sync_n),
+      .csr_dp_rst_n  (dp_rst_n),
+      .drain_hold    (drain_hold),
+      .drain_dp_rst_n(drain_dp_rst_n)
+  );
+
   bnq_in u_in (
       .clk           (clk),
-      .rst_n         (dp_rst_n),
+      .rst_n         (drain_dp_rst_n),
       .s_axis_tvalid (s_axis_tvalid),
       .s_axis_tready (s_axis_tready),
       .s_axis_tdata  (s_axis_tdata),
@@ -188,9 +224,12 @@ module bnq_top (
       .csr_enable    (csr_enable),
       .csr_epoch     (csr_epoch),
       .csr_land_ok   (csr_land_ok),
+      .drain_hold    (drain_hold),
+      .mon_snap_arm  (mon_snap_arm),
       .out_time      (out_time),
       .in_land       (in_land),
       .in_fresh      (in_fresh),
+      .in_snap       (in_snap),
       .in_valid      (in_valid),
       .in_tag        (in_tag),
       .in_data       (in_data),
@@ -205,7 +244,7 @@ module bnq_top (
 
   bnq_mimo u_mimo (
       .clk          (clk),
-      .rst_n        (dp_rst_n),
+      .rst_n        (drain_dp_rst_n),
       .csr_cfg0     (csr_cfg0),
       .csr_cfg1     (csr_cfg1),
       .in_valid     (in_valid),
@@ -218,12 +257,14 @@ module bnq_top (
       .mimo_valid   (mimo_valid),
       .mimo_tag     (mimo_tag),
       .mimo_data    (mimo_data),
-      .mimo_sat     (mimo_sat)
+      .mimo_sat     (mimo_sat),
+      .mimo_snap    (mimo_snap),
+      .mimo_taps_used(mimo_taps_used)
   );
 
   bnq_adapt u_adapt (
       .clk           (clk),
-      .rst_n         (dp_rst_n),
+      .rst_n         (drain_dp_rst_n),
       .csr_cfg0      (csr_cfg0),
       .csr_cfg1      (csr_cfg1),
       .csr_taps      (csr_taps),
@@ -245,7 +286,7 @@ module bnq_top (
 
   bnq_cpr u_cpr (
       .clk         (clk),
-      .rst_n       (dp_rst_n),
+      .rst_n       (drain_dp_rst_n),
       .csr_cfg0    (csr_cfg0),
       .csr_cfg1    (csr_cfg1),
       .mimo_valid  (mimo_valid),
@@ -260,13 +301,18 @@ module bnq_top (
       .cpr_fb_ref  (cpr_fb_ref),
       .cpr_sat_nco (cpr_sat_nco),
       .cpr_sat_out (cpr_sat_out),
-      .cpr_sat_loop(cpr_sat_loop)
+      .cpr_sat_loop(cpr_sat_loop),
+      .cpr_snap_nco(cpr_snap_nco),
+      .cpr_snap_theta(cpr_snap_theta),
+      .cpr_snap_freq(cpr_snap_freq),
+      .cpr_snap_unw(cpr_snap_unw),
+      .cpr_snap_u  (cpr_snap_u)
   );
 
   bnq_wmem u_wmem (
       .clk            (clk),
       .rst_n          (rst_sync_n),
-      .dp_rst_n       (dp_rst_n),
+      .dp_rst_n       (drain_dp_rst_n),
       .csr_wm_req     (csr_wm_req),
       .csr_wm_write   (csr_wm_write),
       .csr_wm_addr    (csr_wm_addr),
@@ -283,7 +329,7 @@ module bnq_top (
 
   bnq_mlp u_mlp (
       .clk            (clk),
-      .rst_n          (dp_rst_n),
+      .rst_n          (drain_dp_rst_n),
       .csr_cfg0       (csr_cfg0),
       .csr_cfg1       (csr_cfg1),
       .csr_shape0     (csr_shape0),
@@ -314,7 +360,7 @@ module bnq_top (
 
   bnq_out u_out (
       .clk           (clk),
-      .rst_n         (dp_rst_n),
+      .rst_n         (drain_dp_rst_n),
       .csr_cfg0      (csr_cfg0),
       .csr_cfg1      (csr_cfg1),
       .mlp_valid     (mlp_valid),
@@ -326,6 +372,7 @@ module bnq_top (
       .mlp_done      (mlp_done),
       .in_stamp_valid(in_stamp_valid),
       .in_stamp      (in_stamp),
+      .drain_hold    (drain_hold),
       .out_time      (out_time),
       .m_axis_tvalid (m_axis_tvalid),
       .m_axis_tdata  (m_axis_tdata),
@@ -334,7 +381,9 @@ module bnq_top (
       .out_beat      (out_beat),
       .out_late      (out_late),
       .out_epoch_done(out_epoch_done),
-      .out_sat       (out_sat)
+      .out_sat       (out_sat),
+      .out_beat_epoch(out_beat_epoch),
+      .out_beat_estart(out_beat_estart)
   );
 
   bnq_mon u_mon (
@@ -366,6 +415,41 @@ module bnq_top (
       .out_sat       (out_sat),
       .mon_sat_evt   (mon_sat_evt),
       .mon_slip_evt  (mon_slip_evt)
+  );
+
+  bnq_mon_est u_mon_est (
+      .clk            (clk),
+      .rst_n          (rst_sync_n),
+      .csr_cfg0       (csr_cfg0),
+      .csr_cfg1       (csr_cfg1),
+      .csr_mon_addr   (csr_mon_addr),
+      .csr_mon_write  (csr_mon_write),
+      .csr_mon_wdata  (csr_mon_wdata),
+      .m_axis_tvalid  (m_axis_tvalid),
+      .m_axis_tdata   (m_axis_tdata),
+      .out_beat_epoch (out_beat_epoch),
+      .out_beat_estart(out_beat_estart),
+      .est_rdata      (est_rdata)
+  );
+
+  bnq_mon_snap u_mon_snap (
+      .clk           (clk),
+      .rst_n         (rst_sync_n),
+      .dp_rst_n      (dp_rst_n),
+      .csr_snap      (csr_snap),
+      .csr_mon_addr  (csr_mon_addr),
+      .csr_tap_word  (csr_tap_word),
+      .mon_snap_arm  (mon_snap_arm),
+      .in_snap       (in_snap),
+      .mimo_snap     (mimo_snap),
+      .mimo_taps_used(mimo_taps_used),
+      .cpr_snap_nco  (cpr_snap_nco),
+      .cpr_snap_theta(cpr_snap_theta),
+      .cpr_snap_freq (cpr_snap_freq),
+      .cpr_snap_unw  (cpr_snap_unw),
+      .cpr_snap_u    (cpr_snap_u),
+      .snap_rdata    (snap_rdata),
+      .snap_tap_rdata(snap_tap_rdata)
   );
 
 endmodule

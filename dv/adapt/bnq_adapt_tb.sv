@@ -415,17 +415,15 @@ module bnq_adapt_tb;
     for (int idx = 0; idx < Epochs; idx++) begin
       logic [BNQ_CFG_W-1:0] cfg;
       bit restart = (idx == 0) || (idx == 2) || (idx == 4) || (idx == 6) || (idx >= FirstDd && idx != 9);
-      bit ends_stream = (idx == 1) || (idx == 3) || (idx == SingEpoch - 1);
+      bit ends_stream = (idx == 1) || (idx == 3);
       int slots;
       int s;
       bit new_seg = 1'b1;
       bit estart = 1'b1;
       epoch ^= 1;
       while (outstanding[epoch] != 0) idle(1);
-      // Slots of a DD epoch still waiting for their decision are dropped when an epoch without DD.EN
-      // starts, which the model does not do. The DD epoch before this one ends its stream, so every
-      // decision can come back before the change.
-      if (idx == SingEpoch) while (slots_out < slot_pad.size() || fb_due.size() > 0) idle(1);
+      // The singularity epoch follows a DD epoch in the same stream, so the DD epoch's last slots still
+      // wait for their decisions when it starts and it leaves out its first 128 slots.
       rate = (idx == 0) ? 0 : $urandom_range(2, 0);
       fmt = (idx == 4 || idx == 5 || idx == 8 || idx == 9) ? 1 : (idx == 10) ? 2 : 0;
       s = 4 >> rate;

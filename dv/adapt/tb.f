@@ -7,6 +7,8 @@ rtl/bnq_adapt_err.v
 rtl/bnq_adapt_sing.v
 rtl/bnq_adapt_queue.v
 rtl/bnq_adapt_switch.v
+rtl/bnq_adapt_grad.v
+rtl/bnq_adapt_tap.v
 rtl/bnq_adapt.v
 dv/sva/bnq_mimo_chk.sv
 dv/sva/bnq_mimo_bind.sv

@@ -9,4 +9,4 @@ adapt_seed2:
 
 # Every flop of both units starts from a random value.
 adapt_random_start:
-	$(call sim_test,$@,dv/adapt/tb.f,$(ADAPT_C),bnq_adapt_tb,3,,bnq_mimo bnq_mimo_lane bnq_adapt bnq_adapt_err bnq_adapt_sing bnq_adapt_queue bnq_adapt_switch)
+	$(call sim_test,$@,dv/adapt/tb.f,$(ADAPT_C),bnq_adapt_tb,3,,bnq_mimo bnq_mimo_lane bnq_adapt bnq_adapt_err bnq_adapt_sing bnq_adapt_queue bnq_adapt_switch bnq_adapt_grad bnq_adapt_tap)

@@ -11,7 +11,8 @@ module bnq_in_formal (
     input logic         in_overrun,
     input logic         in_stamp_valid,
     input logic [ 15:0] in_stamp,
-    input logic         in_cut_valid_q
+    input logic         in_cut_valid_q,
+    input logic         drain_hold
 );
 
   localparam int Ids = 16;
@@ -50,6 +51,8 @@ module bnq_in_formal (
 
   always_comb begin
     if (live_q) begin
+      // The datapath reset drops beats on purpose, so the proofs cover the time outside it.
+      assume (!drain_hold);
       assume (out_time == {12'd0, next_id_q});
       assume (csr_epoch == epoch_q);
     end

@@ -11,5 +11,6 @@ bind bnq_in bnq_in_formal u_formal (
     .in_overrun    (in_overrun),
     .in_stamp_valid(in_stamp_valid),
     .in_stamp      (in_stamp),
-    .in_cut_valid_q(in_cut_valid_q)
+    .in_cut_valid_q(in_cut_valid_q),
+    .drain_hold    (drain_hold)
 );

@@ -17,10 +17,11 @@ bind bnq_adapt bnq_adapt_chk u_chk (
     .adapt_fifo_re    (adapt_fifo_re),
     .adapt_fifo_raddr (adapt_fifo_raddr),
     .adapt_wr_ptr_q   (adapt_wr_ptr_q),
-    .adapt_loop_debt_q(adapt_loop_debt_q),
     .adapt_out_data   (adapt_out_data),
     .adapt_blocks_q   (adapt_blocks_q),
     .adapt_q_push     (adapt_q_push),
+    .adapt_q_enter    (adapt_q_enter),
+    .adapt_direct     (adapt_direct),
     .adapt_out_blk_cfg(adapt_out_blk_cfg),
     .adapt_block_end  (adapt_block_end),
     .adapt_sing_busy  (adapt_sing_busy),
@@ -31,15 +32,12 @@ bind bnq_adapt bnq_adapt_chk u_chk (
 );
 
 bind bnq_adapt_queue bnq_adapt_queue_chk u_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .queue_push  (queue_push),
-    .queue_pop   (queue_pop),
-    .queue_pop_q (queue_pop_q),
-    .queue_occ_q (queue_occ_q),
-    .queue_drop_q(queue_drop_q),
-    .queue_enter (queue_enter),
-    .queue_direct(queue_direct)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .queue_push (queue_push),
+    .queue_pop  (queue_pop),
+    .queue_pop_q(queue_pop_q),
+    .queue_enter(queue_enter)
 );
 
 bind bnq_adapt_switch bnq_adapt_switch_chk u_chk (

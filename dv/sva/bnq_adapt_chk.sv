@@ -1,34 +1,68 @@
 module bnq_adapt_chk (
-    input logic          clk,
-    input logic          rst_n,
-    input logic [ 180:0] csr_cfg0,
-    input logic [ 180:0] csr_cfg1,
-    input logic          mimo_take,
-    input logic [   7:0] mimo_take_tag,
-    input logic [1439:0] adapt_taps,
-    input logic          adapt_dd,
-    input logic          adapt_sing,
-    input logic [   5:0] adapt_sat_err,
-    input logic [   5:0] adapt_sat_loop,
-    input logic          adapt_take_data,
-    input logic          adapt_take_estart,
-    input logic          adapt_take_first,
-    input logic          adapt_take_apply,
-    input logic          adapt_fifo_re,
-    input logic [   6:0] adapt_fifo_raddr,
-    input logic [   6:0] adapt_wr_ptr_q,
-    input logic [   7:0] adapt_loop_debt_q,
-    input logic          adapt_out_data,
-    input logic [   7:0] adapt_blocks_q,
-    input logic          adapt_q_push,
-    input logic [   2:0] adapt_out_blk_cfg,
-    input logic          adapt_block_end,
-    input logic          adapt_sing_busy,
-    input logic          adapt_sing_done,
-    input logic          adapt_sing_en_s10,
-    input logic          adapt_hand_over,
-    input logic          adapt_cur_reset
+    clk,
+    rst_n,
+    csr_cfg0,
+    csr_cfg1,
+    mimo_take,
+    mimo_take_tag,
+    adapt_taps,
+    adapt_dd,
+    adapt_sing,
+    adapt_sat_err,
+    adapt_sat_loop,
+    adapt_take_data,
+    adapt_take_estart,
+    adapt_take_first,
+    adapt_take_apply,
+    adapt_fifo_re,
+    adapt_fifo_raddr,
+    adapt_wr_ptr_q,
+    adapt_out_data,
+    adapt_blocks_q,
+    adapt_q_push,
+    adapt_q_enter,
+    adapt_direct,
+    adapt_out_blk_cfg,
+    adapt_block_end,
+    adapt_sing_busy,
+    adapt_sing_done,
+    adapt_sing_en_s10,
+    adapt_hand_over,
+    adapt_cur_reset
 );
+
+  `include "bnq_defs.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic [180:0] csr_cfg0;
+  input logic [180:0] csr_cfg1;
+  input logic mimo_take;
+  input logic [BNQ_TAG_W-1:0] mimo_take_tag;
+  input logic [1439:0] adapt_taps;
+  input logic adapt_dd;
+  input logic adapt_sing;
+  input logic [5:0] adapt_sat_err;
+  input logic [BNQ_LOOP_CNT_W-1:0] adapt_sat_loop;
+  input logic adapt_take_data;
+  input logic adapt_take_estart;
+  input logic adapt_take_first;
+  input logic adapt_take_apply;
+  input logic adapt_fifo_re;
+  input logic [6:0] adapt_fifo_raddr;
+  input logic [6:0] adapt_wr_ptr_q;
+  input logic adapt_out_data;
+  input logic [7:0] adapt_blocks_q;
+  input logic adapt_q_push;
+  input logic adapt_q_enter;
+  input logic adapt_direct;
+  input logic [2:0] adapt_out_blk_cfg;
+  input logic adapt_block_end;
+  input logic adapt_sing_busy;
+  input logic adapt_sing_done;
+  input logic adapt_sing_en_s10;
+  input logic adapt_hand_over;
+  input logic adapt_cur_reset;
 
   localparam int TagEpoch = 1;
   localparam int CfgAdaptEn = 45;
@@ -62,14 +96,34 @@ module bnq_adapt_chk (
   // UPDATE SCHEDULE
   // From the third block of an epoch with adaptation on, the update of the block before last must be
   // waiting at the block's first take. This holds only because a block outlasts the pipeline.
+  // An epoch without DD.EN after one with it leaves out its blocks before slot 128 (256 for 256-slot
+  // blocks), so its count starts that many blocks lower.
   int   blocks;
+  int   left_out;
   logic take_en;
+  logic take_dd_en;
+  logic take_seen;
+  logic take_last_dd;
+  logic [2:0] take_blk;
 
   assign take_en = mimo_take_tag[TagEpoch] ? csr_cfg1[CfgAdaptEn] : csr_cfg0[CfgAdaptEn];
+  assign take_dd_en = mimo_take_tag[TagEpoch] ? csr_cfg1[BNQ_CFG_DD_EN] : csr_cfg0[BNQ_CFG_DD_EN];
+  assign take_blk = mimo_take_tag[TagEpoch] ? csr_cfg1[BNQ_CFG_ADAPT_BLK+:3] : csr_cfg0[BNQ_CFG_ADAPT_BLK+:3];
+  assign left_out = (take_seen && take_last_dd && !take_dd_en) ? (take_blk == 3'd3 ? 1 : 4 >> take_blk) : 0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_seen <= 1'b0;
+      take_last_dd <= 1'b0;
+    end else if (adapt_take_data) begin
+      take_seen <= 1'b1;
+      take_last_dd <= take_dd_en;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) blocks <= 0;
-    else if (adapt_take_estart) blocks <= 1;
+    else if (adapt_take_estart) blocks <= 1 - left_out;
     else if (adapt_take_data && adapt_take_first && blocks < 3) blocks <= blocks + 1;
   end
 
@@ -83,10 +137,24 @@ module bnq_adapt_chk (
       adapt_take_apply |-> adapt_take_data && adapt_take_first && !adapt_take_estart && blocks >= 2)
   else $error("bnq_adapt: update applied away from a block start");
 
+  // DECISION WAIT
+  // A slot that needs no decision enters only when no slot waits for one or is entering, so the
+  // error pipeline keeps slot order.
+  int waiting;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) waiting <= 0;
+    else waiting <= waiting + int'(adapt_q_push) - int'(adapt_q_enter);
+  end
+
+  a_direct_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) adapt_direct |-> waiting == 0 && !adapt_q_enter)
+  else $error("bnq_adapt: slot without DD entered while %0d slots wait for a decision", waiting);
+
   // COUNTS AND BOUNDS
-  a_loop_debt :
-  assert property (@(posedge clk) disable iff (!rst_n) adapt_loop_debt_q <= 8'(Reals))
-  else $error("bnq_adapt: loop clamp count backlog %0d", adapt_loop_debt_q);
+  a_loop_count :
+  assert property (@(posedge clk) disable iff (!rst_n) adapt_sat_loop <= BNQ_LOOP_CNT_W'(Reals))
+  else $error("bnq_adapt: %0d loop clamps in one cycle", adapt_sat_loop);
 
   a_err_count :
   assert property (@(posedge clk) disable iff (!rst_n) adapt_sat_err <= 6'd4)

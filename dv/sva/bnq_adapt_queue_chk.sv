@@ -4,10 +4,7 @@ module bnq_adapt_queue_chk (
     input logic       queue_push,
     input logic       queue_pop,
     input logic       queue_pop_q,
-    input logic [7:0] queue_occ_q,
-    input logic [7:0] queue_drop_q,
-    input logic       queue_enter,
-    input logic       queue_direct
+    input logic       queue_enter
 );
 
   localparam int Depth = 128;
@@ -31,19 +28,5 @@ module bnq_adapt_queue_chk (
   a_pop_waiting :
   assert property (@(posedge clk) disable iff (!rst_n) queue_pop |-> waiting > 0)
   else $error("bnq_adapt_queue: decision for a slot that is not waiting");
-
-  a_occupancy :
-  assert property (@(posedge clk) disable iff (!rst_n) 8'(waiting + int'(queue_pop_q)) == queue_occ_q)
-  else $error("bnq_adapt_queue: count %0d disagrees with %0d waiting", queue_occ_q, waiting);
-
-  // DROPS
-  // Only slots already waiting can be dropped, and a slot enters only after its decision.
-  a_drop_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_drop_q <= queue_occ_q)
-  else $error("bnq_adapt_queue: %0d slots to drop, %0d waiting", queue_drop_q, queue_occ_q);
-
-  a_enter :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_enter |-> queue_pop_q && !queue_direct)
-  else $error("bnq_adapt_queue: slot entered without its decision");
 
 endmodule

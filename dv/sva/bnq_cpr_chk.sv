@@ -1,34 +1,66 @@
 module bnq_cpr_chk (
-    input logic         clk,
-    input logic         rst_n,
-    input logic [  1:0] rate_cfg0,
-    input logic [  1:0] rate_cfg1,
-    input logic         mimo_valid,
-    input logic [  7:0] mimo_tag,
-    input logic         cpr_valid,
-    input logic [  7:0] cpr_tag,
-    input logic [191:0] cpr_data,
-    input logic [  1:0] cpr_slip,
-    input logic         cpr_fb_valid,
-    input logic [  7:0] cpr_fb_tag,
-    input logic [ 47:0] cpr_fb_ref,
-    input logic [  5:0] cpr_sat_nco,
-    input logic [  5:0] cpr_sat_out,
-    input logic [  5:0] cpr_sat_loop,
-    input logic [  7:0] rel_fill_q,
-    input logic         rel_go,
-    input logic         rel_start,
-    input logic         rel_pad,
-    input logic         rel_in_ok,
-    input logic         fd_upd_valid,
-    input logic         fd_upd_gen,
-    input logic         nco_gen_q,
-    input logic [  1:0] nco_queue_valid_q,
-    input logic         nco_apply,
-    input logic         nco_block_start,
-    input logic [  1:0] nco_head_src,
-    input logic [  1:0] nco_blk_num
+    clk,
+    rst_n,
+    rate_cfg0,
+    rate_cfg1,
+    mimo_valid,
+    mimo_tag,
+    cpr_valid,
+    cpr_tag,
+    cpr_data,
+    cpr_slip,
+    cpr_fb_valid,
+    cpr_fb_tag,
+    cpr_fb_ref,
+    cpr_sat_nco,
+    cpr_sat_out,
+    cpr_sat_loop,
+    rel_fill_q,
+    rel_go,
+    rel_start,
+    rel_pad,
+    rel_in_ok,
+    fd_upd_valid,
+    fd_upd_gen,
+    nco_gen_q,
+    nco_queue_valid_q,
+    nco_apply,
+    nco_block_start,
+    nco_head_src,
+    nco_blk_num
 );
+
+  `include "bnq_defs.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic [1:0] rate_cfg0;
+  input logic [1:0] rate_cfg1;
+  input logic mimo_valid;
+  input logic [BNQ_TAG_W-1:0] mimo_tag;
+  input logic cpr_valid;
+  input logic [BNQ_TAG_W-1:0] cpr_tag;
+  input logic [191:0] cpr_data;
+  input logic [1:0] cpr_slip;
+  input logic cpr_fb_valid;
+  input logic [BNQ_TAG_W-1:0] cpr_fb_tag;
+  input logic [47:0] cpr_fb_ref;
+  input logic [5:0] cpr_sat_nco;
+  input logic [5:0] cpr_sat_out;
+  input logic [5:0] cpr_sat_loop;
+  input logic [7:0] rel_fill_q;
+  input logic rel_go;
+  input logic rel_start;
+  input logic rel_pad;
+  input logic rel_in_ok;
+  input logic fd_upd_valid;
+  input logic fd_upd_gen;
+  input logic nco_gen_q;
+  input logic [1:0] nco_queue_valid_q;
+  input logic nco_apply;
+  input logic nco_block_start;
+  input logic [1:0] nco_head_src;
+  input logic [1:0] nco_blk_num;
 
   localparam int TagPad = 0;
   localparam int TagEpoch = 1;
@@ -60,7 +92,7 @@ module bnq_cpr_chk (
 
   // SLOT ORDER
   // Every input slot leaves once on the output and once on the feedback, in order and with its tag.
-  logic [7:0] tag_fifo[Depth];
+  logic [BNQ_TAG_W-1:0] tag_fifo[Depth];
   int unsigned wr_count;
   int unsigned out_count;
   int unsigned fb_count;

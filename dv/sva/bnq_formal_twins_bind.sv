@@ -9,7 +9,8 @@ bind bnq_in bnq_in_twin_chk u_twin (
     .in_overrun    (in_overrun),
     .in_stamp_valid(in_stamp_valid),
     .in_stamp      (in_stamp),
-    .in_cut_valid_q(in_cut_valid_q)
+    .in_cut_valid_q(in_cut_valid_q),
+    .drain_hold    (drain_hold)
 );
 
 bind bnq_csr bnq_csr_twin_chk u_twin (

@@ -9,7 +9,8 @@ module bnq_in_twin_chk (
     input logic        in_overrun,
     input logic        in_stamp_valid,
     input logic [15:0] in_stamp,
-    input logic        in_cut_valid_q
+    input logic        in_cut_valid_q,
+    input logic        drain_hold  // the proofs leave out the datapath reset, and so do their twins
 );
 
   localparam int Places = 4;
@@ -60,26 +61,26 @@ module bnq_in_twin_chk (
 
   // ENVIRONMENT OF THE PROOF
   a_epoch_at_land :
-  assert property (@(posedge clk) disable iff (!rst_n) csr_epoch != epoch_q |-> $past(in_land))
+  assert property (@(posedge clk) disable iff (!rst_n || drain_hold) csr_epoch != epoch_q |-> $past(in_land))
   else $error("bnq_in twin: csr_epoch changed without a landing");
 
   // PROVED PROPERTIES
   a_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) in_stamp_valid |-> count_q != 3'd0 &&
+  assert property (@(posedge clk) disable iff (!rst_n || drain_hold) in_stamp_valid |-> count_q != 3'd0 &&
       (in_stamp == kept_q[0] || (count_q > 3'd1 && in_stamp == kept_q[1])))
   else $error("bnq_in twin: stamp of a beat that was dropped or already stamped");
 
   a_order :
-  assert property (@(posedge clk) disable iff (!rst_n) in_stamp_valid |-> in_stamp == kept_q[0])
+  assert property (@(posedge clk) disable iff (!rst_n || drain_hold) in_stamp_valid |-> in_stamp == kept_q[0])
   else $error("bnq_in twin: stamp out of arrival order");
 
   a_two_beats :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || drain_hold)
       count_q + 3'(in_cut_valid_q && !in_stamp_valid) <= 3'd2)
   else $error("bnq_in twin: more than two beats held");
 
   a_progress :
-  assert property (@(posedge clk) disable iff (!rst_n) stall_q <= 3'(StampLimit))
+  assert property (@(posedge clk) disable iff (!rst_n || drain_hold) stall_q <= 3'(StampLimit))
   else $error("bnq_in twin: a kept beat waits too long for its stamp");
 
 endmodule

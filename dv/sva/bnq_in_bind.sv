@@ -15,5 +15,6 @@ bind bnq_in bnq_in_chk u_chk (
     .in_cut_valid_q (in_cut_valid_q),
     .in_wait_valid_q(in_wait_valid_q),
     .in_pad         (in_pad),
-    .in_pads_q      (in_pads_q)
+    .in_pads_q      (in_pads_q),
+    .drain_hold     (drain_hold)
 );

@@ -1,17 +1,32 @@
 module bnq_mimo_chk (
-    input logic         clk,
-    input logic         rst_n,
-    input logic [180:0] csr_cfg0,
-    input logic [180:0] csr_cfg1,
-    input logic         in_valid,
-    input logic         mimo_take,
-    input logic [  7:0] mimo_take_tag,
-    input logic         mimo_valid,
-    input logic [  7:0] mimo_tag,
-    input logic [191:0] mimo_data,
-    input logic [  5:0] mimo_sat,
-    input logic [  1:0] mimo_pend_q
+    clk,
+    rst_n,
+    csr_cfg0,
+    csr_cfg1,
+    in_valid,
+    mimo_take,
+    mimo_take_tag,
+    mimo_valid,
+    mimo_tag,
+    mimo_data,
+    mimo_sat,
+    mimo_pend_q
 );
+
+  `include "bnq_defs.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic [180:0] csr_cfg0;
+  input logic [180:0] csr_cfg1;
+  input logic in_valid;
+  input logic mimo_take;
+  input logic [BNQ_TAG_W-1:0] mimo_take_tag;
+  input logic mimo_valid;
+  input logic [BNQ_TAG_W-1:0] mimo_tag;
+  input logic [191:0] mimo_data;
+  input logic [5:0] mimo_sat;
+  input logic [1:0] mimo_pend_q;
 
   localparam int TagPad = 0;
   localparam int TagEpoch = 1;

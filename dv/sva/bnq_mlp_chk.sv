@@ -1,28 +1,54 @@
 module bnq_mlp_chk (
-    input logic         clk,
-    input logic         rst_n,
-    input logic         cpr_valid,
-    input logic         mlp_emit,
-    input logic         mlp_emit_live,
-    input logic         mlp_reload,
-    input logic [  2:0] mlp_window_count,
-    input logic [  1:0] mlp_rl_state_q,
-    input logic         mlp_loaded_q,
-    input logic         mlp_load_req,
-    input logic         wmem_load_valid,
-    input logic         wmem_load_busy,
-    input logic [ 40:0] mlp_live_pipe,
-    input logic         mlp_valid,
-    input logic [  7:0] mlp_tag,
-    input logic [191:0] mlp_corr,
-    input logic         mlp_nocorr,
-    input logic         mlp_done,
-    input logic         mlp_loaded,
-    input logic         mlp_bank,
-    input logic [  5:0] mlp_sat_in,
-    input logic [  5:0] mlp_sat_hid,
-    input logic [  5:0] mlp_sat_out
+    clk,
+    rst_n,
+    cpr_valid,
+    mlp_emit,
+    mlp_emit_live,
+    mlp_reload,
+    mlp_window_count,
+    mlp_rl_state_q,
+    mlp_loaded_q,
+    mlp_load_req,
+    wmem_load_valid,
+    wmem_load_busy,
+    mlp_live_pipe,
+    mlp_valid,
+    mlp_tag,
+    mlp_corr,
+    mlp_nocorr,
+    mlp_done,
+    mlp_loaded,
+    mlp_bank,
+    mlp_sat_in,
+    mlp_sat_hid,
+    mlp_sat_out
 );
+
+  `include "bnq_defs.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic cpr_valid;
+  input logic mlp_emit;
+  input logic mlp_emit_live;
+  input logic mlp_reload;
+  input logic [2:0] mlp_window_count;
+  input logic [1:0] mlp_rl_state_q;
+  input logic mlp_loaded_q;
+  input logic mlp_load_req;
+  input logic wmem_load_valid;
+  input logic wmem_load_busy;
+  input logic [40:0] mlp_live_pipe;
+  input logic mlp_valid;
+  input logic [BNQ_TAG_W-1:0] mlp_tag;
+  input logic [191:0] mlp_corr;
+  input logic mlp_nocorr;
+  input logic mlp_done;
+  input logic mlp_loaded;
+  input logic mlp_bank;
+  input logic [5:0] mlp_sat_in;
+  input logic [BNQ_HID_CNT_W-1:0] mlp_sat_hid;
+  input logic [BNQ_MLP_OUT_CNT_W-1:0] mlp_sat_out;
 
   localparam int Delay = 42;
   localparam int Depth = 5;

@@ -1,24 +1,46 @@
 module bnq_out_chk (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        mlp_valid,
-    input logic [ 7:0] mlp_tag,
-    input logic        in_stamp_valid,
-    input logic [15:0] in_stamp,
-    input logic [15:0] out_time,
-    input logic        m_axis_tvalid,
-    input logic        out_beat,
-    input logic        out_late,
-    input logic        out_epoch_done,
-    input logic        out_data_s1,
-    input logic        out_first_s1,
-    input logic        out_complete_s1,
-    input logic        out_release,
-    input logic [ 7:0] out_write_ptr_q,
-    input logic [ 7:0] out_read_ptr_q,
-    input logic [ 7:0] out_stamp_write_ptr_q,
-    input logic [ 7:0] out_stamp_read_ptr_q
+    clk,
+    rst_n,
+    mlp_valid,
+    mlp_tag,
+    in_stamp_valid,
+    in_stamp,
+    out_time,
+    m_axis_tvalid,
+    out_beat,
+    out_late,
+    out_epoch_done,
+    out_data_s1,
+    out_first_s1,
+    out_complete_s1,
+    out_release,
+    out_write_ptr_q,
+    out_read_ptr_q,
+    out_stamp_write_ptr_q,
+    out_stamp_read_ptr_q
 );
+
+  `include "bnq_defs.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic mlp_valid;
+  input logic [BNQ_TAG_W-1:0] mlp_tag;
+  input logic in_stamp_valid;
+  input logic [15:0] in_stamp;
+  input logic [15:0] out_time;
+  input logic m_axis_tvalid;
+  input logic out_beat;
+  input logic out_late;
+  input logic out_epoch_done;
+  input logic out_data_s1;
+  input logic out_first_s1;
+  input logic out_complete_s1;
+  input logic out_release;
+  input logic [7:0] out_write_ptr_q;
+  input logic [7:0] out_read_ptr_q;
+  input logic [7:0] out_stamp_write_ptr_q;
+  input logic [7:0] out_stamp_read_ptr_q;
 
   localparam logic [7:0] Depth = 8'd128;
   localparam int Latency = 128;

@@ -24,3 +24,8 @@ dv/sva/bnq_mlp_bind.sv
 dv/sva/bnq_wmem_bind.sv
 dv/sva/bnq_formal_twins_chk.sv
 dv/sva/bnq_formal_twins_bind.sv
+dv/sva/bnq_tc_axi_chk.sv
+dv/sva/bnq_tc_ctrl_chk.sv
+dv/sva/bnq_tc_play_chk.sv
+dv/sva/bnq_tc_cap_chk.sv
+dv/sva/bnq_tc_bind.sv

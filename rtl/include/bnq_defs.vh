@@ -51,9 +51,12 @@ localparam BNQ_TAPS_W = 4 * BNQ_NTAPS * 2 * BNQ_TAP_W;  // 1440
 localparam BNQ_REGR_W = BNQ_NTAPS * BNQ_POLS * 2 * BNQ_AGC_W;  // 600
 localparam BNQ_FB_W = BNQ_POLS * 2 * BNQ_SYM_W;  // 48
 localparam BNQ_SAT_CNT_W = 6;  // clipped values a unit reports in one cycle
+localparam BNQ_LOOP_CNT_W = 7;  // tap clamps of one block end, up to 120
+localparam BNQ_HID_CNT_W = 9;  // hidden-layer clips of one cycle
+localparam BNQ_MLP_OUT_CNT_W = 8;  // output-layer clips of one cycle
 
 // SLOT TAG
-localparam BNQ_TAG_W = 8;
+localparam BNQ_TAG_W = 9;
 localparam BNQ_TAG_PAD = 0;  // drain slot after tlast, no data, no output
 localparam BNQ_TAG_EPOCH = 1;  // epoch parity, selects the settings set
 localparam BNQ_TAG_SEG = 2;  // segment parity, windows never mix segments
@@ -62,6 +65,7 @@ localparam BNQ_TAG_BEAT = 4;  // first slot of an input beat
 localparam BNQ_TAG_LAST = 5;  // last slot of a tlast beat
 localparam BNQ_TAG_ESTART = 6;  // first data slot of a new epoch
 localparam BNQ_TAG_SSTART = 7;  // first data slot of a new stream
+localparam BNQ_TAG_SNAP = 8;  // first slot of the beat that takes the snapshot
 
 // SETTINGS SET (one per epoch parity, captured at commit acceptance)
 localparam BNQ_CFG_RATE = 0;  // 2
@@ -127,6 +131,7 @@ localparam BNQ_TIME_W = 16;  // arrival stamp
 localparam BNQ_KWIN = 128;  // data slots without correction after a reload
 localparam BNQ_PADS = 40;  // drain slots after a tlast beat
 localparam BNQ_MIN_STREAM = 16;  // beats in a segment before tlast or a landing
+localparam BNQ_DP_DRAIN = 256;  // cycles from the DP_RESET write to the datapath reset
 localparam BNQ_AGC_BLOCK = 64;  // samples per polarization in an AGC block
 
 // SATURATION POINTS (bnq_mon counter order)

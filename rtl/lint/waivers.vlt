@@ -14,9 +14,11 @@ lint_off -rule UNUSEDPARAM -file "*" -match "*not used: 'BNQ_*'"
 
 // REGISTER FILE
 // Bits 1:0 of the APB byte address are ignored by the register map.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/bnq_csr.v" -match "*'paddr'[1:0]*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bnq_csr_apb.v" -match "*'paddr'[1:0]*"
 // The packing functions take whole register words and place only their fields.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/bnq_csr.v" -match "*function variable*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bnq_csr_regs.v" -match "*function variable*"
+// The epoch control reads only the network fields of the two settings sets.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bnq_csr_epoch.v" -match "*'csr_cfg?'*"
 
 // MIMO AND ADAPTATION
 // Each unit receives both whole settings sets and reads only its own fields.
@@ -60,10 +62,31 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/bnq_cpr_fd.v" -match "*'src_ref'*"
 
 // RESETS
 // The weight store samples the datapath reset as data to abandon a reload, and the units also use it as their reset.
-lint_off -rule SYNCASYNCNET -file "*" -match "*csr_dp_rst_n_q*"
+lint_off -rule SYNCASYNCNET -file "*" -match "*drain_dp_rst_n_q*"
 // The synchronized reset also holds PREADY and TREADY low as data while it is active.
 lint_off -rule SYNCASYNCNET -file "*" -match "*sync_stage_q*"
 
+// MONITOR
+// The estimator reads only the slicing fields of each settings set.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bnq_mon_est.v" -match "*'cfg'*"
+
 // CARRIER RECOVERY REQUANTIZATION
-// The rounding shift drops the low bits of the sum by design.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/bnq_cpr_requant.v" -match "*'requant_half'*"
+// The rounding shift drops the low bits of the sum by design, and the feedback references, which fit 12 bits,
+// also leave its top bits unread.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bnq_cpr_round.v" -match "*'round_half'*"
+
+// TEST-CHIP REGISTERS
+// The register port carries 8-byte aligned word addresses.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bnq_tc_ctrl.v" -match "*'tc_reg_addr'[2:0]*"
+// Bytes 2 and 3 of TC_CTRL and TC_SKIP and the top bytes of TC_LEN hold no field, so their strobes
+// have no effect.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bnq_tc_ctrl.v" -match "*'tc_reg_wstrb'[7:6,3:2]*"
+// Bits 1:0 of TC_SKIP are ignored, so a window is a whole number of beats.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bnq_tc_cap.v" -match "*'tc_skip'[1:0]*"
+// The run control samples the engine's TREADY, which carries the datapath reset, to abort a run.
+// That reset comes from a register in the same clock domain, so it is safe to use as data.
+lint_off -rule SYNCASYNCNET -file "*" -match "*u_engine.dp_rst_n*"
+
+// TEST-CHIP AXI SLAVE
+// The burst length marks the last write beat, and wlast is checked by the bound checker.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bnq_tc_axi.v" -match "*'s_axi_wlast'*"

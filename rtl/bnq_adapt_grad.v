@@ -1,0 +1,88 @@
+// Block gradients of the adaptation: error times conjugate regressor, summed over each block.
+module bnq_adapt_grad #(
+    parameter GRAD_W = 36
+) (
+    clk,
+    grad_valid_s8,
+    grad_first_s8,
+    grad_e_s7,
+    grad_regr_s7,
+    grad_sum
+);
+
+  `include "bnq_defs.vh"
+
+  localparam GRAD_REALS = 4 * BNQ_NTAPS * 2;
+  localparam GRAD_PROD_W = BNQ_ERR_W + BNQ_AGC_W;
+
+  input wire clk;
+  input wire grad_valid_s8;
+  input wire grad_first_s8;  // the slot starts a block
+  input wire [BNQ_POLS*2*BNQ_ERR_W-1:0] grad_e_s7;
+  input wire [BNQ_REGR_W-1:0] grad_regr_s7;
+  output wire [GRAD_REALS*GRAD_W-1:0] grad_sum;
+
+  // STAGE 8: PRODUCTS
+  // G_qp[k] adds e_q conj(x_p[2m + 7 - k]) over the block.
+  genvar q;
+  genvar p;
+  genvar k;
+  generate
+    for (q = 0; q < BNQ_POLS; q = q + 1) begin : g_grad_out
+      for (p = 0; p < BNQ_POLS; p = p + 1) begin : g_grad_in
+        for (k = 0; k < BNQ_NTAPS; k = k + 1) begin : g_grad_tap
+          localparam GRAD_RE = ((2 * q + p) * BNQ_NTAPS + k) * 2;
+          localparam GRAD_E = q * 2 * BNQ_ERR_W;
+          localparam GRAD_X = (2 * k + p) * 2 * BNQ_AGC_W;
+          wire signed [BNQ_ERR_W-1:0] grad_er;
+          wire signed [BNQ_ERR_W-1:0] grad_ei;
+          wire signed [BNQ_AGC_W-1:0] grad_xr;
+          wire signed [BNQ_AGC_W-1:0] grad_xi;
+          reg signed [GRAD_PROD_W-1:0] grad_rr_s8;
+          reg signed [GRAD_PROD_W-1:0] grad_ii_s8;
+          reg signed [GRAD_PROD_W-1:0] grad_ir_s8;
+          reg signed [GRAD_PROD_W-1:0] grad_ri_s8;
+          wire signed [GRAD_W-1:0] grad_gr;
+          wire signed [GRAD_W-1:0] grad_gi;
+          wire signed [GRAD_W-1:0] grad_rr;
+          wire signed [GRAD_W-1:0] grad_ii;
+          wire signed [GRAD_W-1:0] grad_ir;
+          wire signed [GRAD_W-1:0] grad_ri;
+          reg signed [GRAD_W-1:0] grad_re_q;
+          reg signed [GRAD_W-1:0] grad_im_q;
+
+          assign grad_er = grad_e_s7[GRAD_E+:BNQ_ERR_W];
+          assign grad_ei = grad_e_s7[GRAD_E+BNQ_ERR_W+:BNQ_ERR_W];
+          assign grad_xr = grad_regr_s7[GRAD_X+:BNQ_AGC_W];
+          assign grad_xi = grad_regr_s7[GRAD_X+BNQ_AGC_W+:BNQ_AGC_W];
+
+          always @(posedge clk) begin
+            grad_rr_s8 <= grad_er * grad_xr;
+            grad_ii_s8 <= grad_ei * grad_xi;
+            grad_ir_s8 <= grad_ei * grad_xr;
+            grad_ri_s8 <= grad_er * grad_xi;
+          end
+
+          // STAGE 9: BLOCK SUM
+          assign grad_rr = {{(GRAD_W - GRAD_PROD_W) {grad_rr_s8[GRAD_PROD_W-1]}}, grad_rr_s8};
+          assign grad_ii = {{(GRAD_W - GRAD_PROD_W) {grad_ii_s8[GRAD_PROD_W-1]}}, grad_ii_s8};
+          assign grad_ir = {{(GRAD_W - GRAD_PROD_W) {grad_ir_s8[GRAD_PROD_W-1]}}, grad_ir_s8};
+          assign grad_ri = {{(GRAD_W - GRAD_PROD_W) {grad_ri_s8[GRAD_PROD_W-1]}}, grad_ri_s8};
+          assign grad_gr = grad_first_s8 ? {GRAD_W{1'b0}} : grad_re_q;
+          assign grad_gi = grad_first_s8 ? {GRAD_W{1'b0}} : grad_im_q;
+
+          always @(posedge clk) begin
+            if (grad_valid_s8) begin
+              grad_re_q <= grad_gr + (grad_rr + grad_ii);
+              grad_im_q <= grad_gi + (grad_ir - grad_ri);
+            end
+          end
+
+          assign grad_sum[GRAD_RE*GRAD_W+:GRAD_W] = grad_re_q;
+          assign grad_sum[(GRAD_RE+1)*GRAD_W+:GRAD_W] = grad_im_q;
+        end
+      end
+    end
+  endgenerate
+
+endmodule
