@@ -22,7 +22,9 @@ module bnq_cpr_out (
     da_tag,
     da_sym,
     da_ref,
-    da_loop
+    da_loop,
+    unw_snap,
+    unw_snap_u
 );
 
   `include "bnq_defs.vh"
@@ -43,7 +45,7 @@ module bnq_cpr_out (
   output wire cpr_valid;
   output wire [BNQ_TAG_W-1:0] cpr_tag;
   output wire [BNQ_SYM_DATA_W-1:0] cpr_data;
-  output wire [1:0] cpr_slip;
+  output wire [BNQ_POLS-1:0] cpr_slip;
   output wire cpr_fb_valid;
   output wire [BNQ_TAG_W-1:0] cpr_fb_tag;
   output wire [BNQ_FB_W-1:0] cpr_fb_ref;
@@ -53,13 +55,14 @@ module bnq_cpr_out (
   output wire [BNQ_SYM_DATA_W-1:0] da_sym;
   output wire [BNQ_SYM_DATA_W-1:0] da_ref;
   output wire [LOOP_W-1:0] da_loop;
+  output wire unw_snap;  // U left by the data slot before the snapshot slot
+  output wire [BNQ_POLS*BNQ_PHASE_W-1:0] unw_snap_u;
 
   `include "bnq_trig.vh"
 
   localparam SYMS = BNQ_LANES * BNQ_POLS;
   localparam PROD_W = 2 * BNQ_SYM_W;
   localparam SUM_W = PROD_W + 1;
-  localparam [SUM_W-1:0] RND_HALF = 1 << (BNQ_TRIG_SHIFT - 1);
   localparam DELTA_W = 14;  // unwrap step, a quarter turn of PH16
   localparam [BNQ_PHASE_W-1:0] PHASE_OFFSET = 16'h2000;
 
@@ -134,6 +137,9 @@ module bnq_cpr_out (
       end
     end
   end
+
+  assign unw_snap = unw_data & bps_tag[BNQ_TAG_SNAP];
+  assign unw_snap_u = {unw_acc_q[1], unw_acc_q[0]};
 
   reg                      o1_valid_q;
   reg [     BNQ_TAG_W-1:0] o1_tag_q;
@@ -424,29 +430,29 @@ module bnq_cpr_out (
     end
   end
 
+  // The decisions are bounded, so the references need no saturation.
   generate
     for (fb_pol = 0; fb_pol < BNQ_POLS; fb_pol = fb_pol + 1) begin : g_derot_sum
-      wire signed [SUM_W-1:0] sum_re;
-      wire signed [SUM_W-1:0] sum_im;
+      wire [BNQ_SYM_W-1:0] ref_re;
+      wire [BNQ_SYM_W-1:0] ref_im;
 
-      assign sum_re = $signed(
-          f2_re_cos_q[fb_pol]
-      ) + $signed(
-          f2_im_sin_q[fb_pol]
-      ) + $signed(
-          RND_HALF
+      bnq_cpr_round #(
+          .SUM_W(SUM_W)
+      ) u_round_re (
+          .round_sum  ($signed(f2_re_cos_q[fb_pol]) + $signed(f2_im_sin_q[fb_pol])),
+          .round_value(ref_re)
       );
-      assign sum_im = $signed(
-          f2_im_cos_q[fb_pol]
-      ) - $signed(
-          f2_re_sin_q[fb_pol]
-      ) + $signed(
-          RND_HALF
+
+      bnq_cpr_round #(
+          .SUM_W(SUM_W)
+      ) u_round_im (
+          .round_sum  ($signed(f2_im_cos_q[fb_pol]) - $signed(f2_re_sin_q[fb_pol])),
+          .round_value(ref_im)
       );
 
       always @(posedge clk) begin
-        f3_ref_q[2*fb_pol]   <= sum_re[BNQ_TRIG_SHIFT+:BNQ_SYM_W];
-        f3_ref_q[2*fb_pol+1] <= sum_im[BNQ_TRIG_SHIFT+:BNQ_SYM_W];
+        f3_ref_q[2*fb_pol]   <= ref_re;
+        f3_ref_q[2*fb_pol+1] <= ref_im;
       end
     end
   endgenerate
@@ -510,27 +516,26 @@ module bnq_cpr_out (
 
   generate
     for (fb_pol = 0; fb_pol < BNQ_POLS; fb_pol = fb_pol + 1) begin : g_rot_sum
-      wire signed [SUM_W-1:0] sum_re;
-      wire signed [SUM_W-1:0] sum_im;
+      wire [BNQ_SYM_W-1:0] ref_re;
+      wire [BNQ_SYM_W-1:0] ref_im;
 
-      assign sum_re = $signed(
-          f4_re_cos_q[fb_pol]
-      ) - $signed(
-          f4_im_sin_q[fb_pol]
-      ) + $signed(
-          RND_HALF
+      bnq_cpr_round #(
+          .SUM_W(SUM_W)
+      ) u_round_re (
+          .round_sum  ($signed(f4_re_cos_q[fb_pol]) - $signed(f4_im_sin_q[fb_pol])),
+          .round_value(ref_re)
       );
-      assign sum_im = $signed(
-          f4_re_sin_q[fb_pol]
-      ) + $signed(
-          f4_im_cos_q[fb_pol]
-      ) + $signed(
-          RND_HALF
+
+      bnq_cpr_round #(
+          .SUM_W(SUM_W)
+      ) u_round_im (
+          .round_sum  ($signed(f4_re_sin_q[fb_pol]) + $signed(f4_im_cos_q[fb_pol])),
+          .round_value(ref_im)
       );
 
       always @(posedge clk) begin
-        f5_ref_q[(2*fb_pol)*BNQ_SYM_W+:BNQ_SYM_W]   <= sum_re[BNQ_TRIG_SHIFT+:BNQ_SYM_W];
-        f5_ref_q[(2*fb_pol+1)*BNQ_SYM_W+:BNQ_SYM_W] <= sum_im[BNQ_TRIG_SHIFT+:BNQ_SYM_W];
+        f5_ref_q[(2*fb_pol)*BNQ_SYM_W+:BNQ_SYM_W]   <= ref_re;
+        f5_ref_q[(2*fb_pol+1)*BNQ_SYM_W+:BNQ_SYM_W] <= ref_im;
       end
     end
   endgenerate

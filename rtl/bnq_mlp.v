@@ -1,37 +1,66 @@
 // INT8 MLP post-equalizer: window, network array, weight reload and alignment with the linear symbol.
 module bnq_mlp (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire [180:0] csr_cfg0,
-    input  wire [180:0] csr_cfg1,
-    input  wire [ 50:0] csr_shape0,
-    input  wire [ 50:0] csr_shape1,
-    input  wire         cpr_valid,
-    input  wire [  7:0] cpr_tag,
-    input  wire [191:0] cpr_data,
-    input  wire [  1:0] cpr_slip,
-    output wire         mlp_load_req,
-    output wire         mlp_load_bank,
-    input  wire         wmem_load_valid,
-    input  wire [  5:0] wmem_load_addr,
-    input  wire [255:0] wmem_load_data,
-    input  wire         wmem_load_busy,
-    output wire         mlp_valid,
-    output wire [  7:0] mlp_tag,
-    output wire [191:0] mlp_lin,
-    output wire [191:0] mlp_corr,
-    output wire [  1:0] mlp_slip,
-    output wire         mlp_nocorr,
-    output wire         mlp_done,
-    output wire         mlp_loaded,
-    output wire         mlp_bank,
-    output wire [  5:0] mlp_sat_in,
-    output wire [  5:0] mlp_sat_hid,
-    output wire [  5:0] mlp_sat_out
+    clk,
+    rst_n,
+    csr_cfg0,
+    csr_cfg1,
+    csr_shape0,
+    csr_shape1,
+    cpr_valid,
+    cpr_tag,
+    cpr_data,
+    cpr_slip,
+    mlp_load_req,
+    mlp_load_bank,
+    wmem_load_valid,
+    wmem_load_addr,
+    wmem_load_data,
+    wmem_load_busy,
+    mlp_valid,
+    mlp_tag,
+    mlp_lin,
+    mlp_corr,
+    mlp_slip,
+    mlp_nocorr,
+    mlp_done,
+    mlp_loaded,
+    mlp_bank,
+    mlp_sat_in,
+    mlp_sat_hid,
+    mlp_sat_out
 );
 
   `include "bnq_defs.vh"
   `include "bnq_mlp_map.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [BNQ_CFG_W-1:0] csr_cfg0;
+  input wire [BNQ_CFG_W-1:0] csr_cfg1;
+  input wire [BNQ_SHP_W-1:0] csr_shape0;
+  input wire [BNQ_SHP_W-1:0] csr_shape1;
+  input wire cpr_valid;
+  input wire [BNQ_TAG_W-1:0] cpr_tag;
+  input wire [BNQ_SYM_DATA_W-1:0] cpr_data;
+  input wire [BNQ_POLS-1:0] cpr_slip;
+  output wire mlp_load_req;
+  output wire mlp_load_bank;
+  input wire wmem_load_valid;
+  input wire [BNQ_BANK_ADDR_W-1:0] wmem_load_addr;
+  input wire [BNQ_BANK_WORD_W-1:0] wmem_load_data;
+  input wire wmem_load_busy;
+  output wire mlp_valid;
+  output wire [BNQ_TAG_W-1:0] mlp_tag;
+  output wire [BNQ_SYM_DATA_W-1:0] mlp_lin;
+  output wire [BNQ_SYM_DATA_W-1:0] mlp_corr;
+  output wire [BNQ_POLS-1:0] mlp_slip;
+  output wire mlp_nocorr;
+  output wire mlp_done;
+  output wire mlp_loaded;
+  output wire mlp_bank;
+  output wire [BNQ_SAT_CNT_W-1:0] mlp_sat_in;
+  output wire [BNQ_HID_CNT_W-1:0] mlp_sat_hid;
+  output wire [BNQ_MLP_OUT_CNT_W-1:0] mlp_sat_out;
 
   localparam REACH = BNQ_MLP_ARRAY_MAX + 1;  // emission to network result, longest legal shape
   localparam DELAY = REACH + 3;  // emission to output, same for every shape
@@ -39,8 +68,6 @@ module bnq_mlp (
   localparam PTR_W = 6;
   localparam LIN_W = BNQ_SYM_DATA_W + BNQ_TAG_W + 2 + 16;
   localparam COUNT_W = 8;
-  localparam PEND_W = 16;
-  localparam [BNQ_SAT_CNT_W-1:0] SAT_CNT_MAX = {BNQ_SAT_CNT_W{1'b1}};
   localparam integer LAST_INDEX = BNQ_BANK_WORDS - 1;
   localparam [BNQ_BANK_ADDR_W-1:0] LAST_WORD = LAST_INDEX[BNQ_BANK_ADDR_W-1:0];
 
@@ -66,7 +93,7 @@ module bnq_mlp (
   wire [BNQ_CFG_W-1:0] mlp_in_cfg = cpr_tag[BNQ_TAG_EPOCH] ? csr_cfg1 : csr_cfg0;
   wire [         15:0] mlp_qsat;
   wire                 mlp_emit;
-  wire [          7:0] mlp_emit_tag;
+  wire [BNQ_TAG_W-1:0] mlp_emit_tag;
   wire [       1151:0] mlp_window;
 
   bnq_mlp_window u_window (
@@ -238,8 +265,8 @@ module bnq_mlp (
 
   // ARRAY
   wire [191:0] mlp_result;
-  wire [  8:0] mlp_clip_hid;
-  wire [  7:0] mlp_clip_out;
+  wire [BNQ_HID_CNT_W-1:0] mlp_clip_hid;
+  wire [BNQ_MLP_OUT_CNT_W-1:0] mlp_clip_out;
 
   bnq_mlp_array u_array (
       .clk           (clk),
@@ -383,25 +410,16 @@ module bnq_mlp (
   assign mlp_sat_in = mlp_sat_in_q;
 
   // HIDDEN AND OUTPUT SATURATION
-  // Hidden clips of one cycle can exceed the port's range, so they drain from a pending count.
-  reg [PEND_W-1:0] mlp_hid_pend_q;
-  reg [BNQ_SAT_CNT_W-1:0] mlp_sat_hid_q;
-  reg [BNQ_SAT_CNT_W-1:0] mlp_sat_out_q;
-
-  wire [PEND_W:0] mlp_hid_total = {1'b0, mlp_hid_pend_q} + {{(PEND_W - 8) {1'b0}}, mlp_clip_hid};
-  wire [BNQ_SAT_CNT_W-1:0] mlp_hid_drain = (mlp_hid_total > {{(PEND_W + 1 - BNQ_SAT_CNT_W) {1'b0}}, SAT_CNT_MAX}) ? SAT_CNT_MAX :
-      mlp_hid_total[BNQ_SAT_CNT_W-1:0];
-  wire [PEND_W:0] mlp_hid_left = mlp_hid_total - {{(PEND_W + 1 - BNQ_SAT_CNT_W) {1'b0}}, mlp_hid_drain};
+  reg [BNQ_HID_CNT_W-1:0] mlp_sat_hid_q;
+  reg [BNQ_MLP_OUT_CNT_W-1:0] mlp_sat_out_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mlp_hid_pend_q <= {PEND_W{1'b0}};
-      mlp_sat_hid_q  <= {BNQ_SAT_CNT_W{1'b0}};
-      mlp_sat_out_q  <= {BNQ_SAT_CNT_W{1'b0}};
+      mlp_sat_hid_q <= {BNQ_HID_CNT_W{1'b0}};
+      mlp_sat_out_q <= {BNQ_MLP_OUT_CNT_W{1'b0}};
     end else begin
-      mlp_hid_pend_q <= mlp_hid_left[PEND_W] ? {PEND_W{1'b1}} : mlp_hid_left[PEND_W-1:0];
-      mlp_sat_hid_q <= mlp_hid_drain;
-      mlp_sat_out_q  <= (mlp_clip_out > {2'b00, SAT_CNT_MAX}) ? SAT_CNT_MAX : mlp_clip_out[BNQ_SAT_CNT_W-1:0];
+      mlp_sat_hid_q <= mlp_clip_hid;
+      mlp_sat_out_q <= mlp_clip_out;
     end
   end
 

@@ -1,18 +1,18 @@
 // Network array of 96 tiles cut into one copy per symbol lane, with its buses, gathers and load mapping.
 module bnq_mlp_array (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire [   1:0] mlp_rate,
-    input  wire [  46:0] mlp_shape,
-    input  wire [1151:0] mlp_window,
-    input  wire          mlp_load_clear,
-    input  wire          mlp_load_valid,
-    input  wire [   5:0] mlp_load_addr,
-    input  wire [ 255:0] mlp_load_data,
-    input  wire [   3:0] mlp_count_en,
-    output wire [ 191:0] mlp_result,
-    output wire [   8:0] mlp_clip_hid,
-    output wire [   7:0] mlp_clip_out
+    clk,
+    rst_n,
+    mlp_rate,
+    mlp_shape,
+    mlp_window,
+    mlp_load_clear,
+    mlp_load_valid,
+    mlp_load_addr,
+    mlp_load_data,
+    mlp_count_en,
+    mlp_result,
+    mlp_clip_hid,
+    mlp_clip_out
 );
 
   `include "bnq_defs.vh"
@@ -27,6 +27,23 @@ module bnq_mlp_array (
   localparam GROUPS = 8;
   localparam BUS_W = COPIES * POSITIONS * CHUNKS * CHUNK_W;
   localparam RESULT_W = BNQ_TILE_OUT * BNQ_CORR_W;
+  localparam SHAPE_W = BNQ_SHP_INSH;  // shape fields up to the input shift
+  localparam WINDOW_W = COPIES * CHUNKS * CHUNK_W;
+  localparam WEIGHTS_W = BNQ_TILE_IN * BNQ_TILE_OUT * BNQ_INT8_W;  // one tile, half a bank word
+
+  input wire clk;
+  input wire rst_n;
+  input wire [BNQ_RATE_W-1:0] mlp_rate;
+  input wire [SHAPE_W-1:0] mlp_shape;
+  input wire [WINDOW_W-1:0] mlp_window;
+  input wire mlp_load_clear;
+  input wire mlp_load_valid;
+  input wire [BNQ_BANK_ADDR_W-1:0] mlp_load_addr;
+  input wire [BNQ_BANK_WORD_W-1:0] mlp_load_data;
+  input wire [POSITIONS-1:0] mlp_count_en;
+  output wire [COPIES*RESULT_W-1:0] mlp_result;
+  output wire [BNQ_HID_CNT_W-1:0] mlp_clip_hid;
+  output wire [BNQ_MLP_OUT_CNT_W-1:0] mlp_clip_out;
   localparam BIAS_SLOTS = 4;
   localparam BIAS_PER_SLOT = 32;
   localparam TILE_WORDS = BNQ_BIAS_BASE;
@@ -224,7 +241,7 @@ module bnq_mlp_array (
           .mlp_chain_in     (mlp_link[tile*LINK_W+:LINK_W]),
           .mlp_chain_out    (mlp_link[(tile+1)*LINK_W+:LINK_W]),
           .mlp_load_we      (mlp_hit),
-          .mlp_load_weights (mlp_load_data[128*mlp_slot+:128]),
+          .mlp_load_weights (mlp_load_data[WEIGHTS_W*mlp_slot+:WEIGHTS_W]),
           .mlp_load_position(mlp_position),
           .mlp_load_chunk   (mlp_chunk),
           .mlp_load_start   (mlp_chunk == 4'd0)

@@ -1,22 +1,35 @@
 // Bias, rounding shift, saturation and activation for the four neurons of one group.
 module bnq_mlp_post (
-    input  wire        clk,
-    input  wire [83:0] mlp_gather,
-    input  wire [95:0] mlp_bias,
-    input  wire [ 4:0] mlp_shift,
-    input  wire [31:0] mlp_round,
-    input  wire        mlp_output,
-    input  wire        mlp_htanh,
-    input  wire [ 3:0] mlp_mask,
-    output wire [31:0] mlp_act,
-    output wire [47:0] mlp_corr,
-    output wire [ 3:0] mlp_clip
+    clk,
+    mlp_gather,
+    mlp_bias,
+    mlp_shift,
+    mlp_round,
+    mlp_output,
+    mlp_htanh,
+    mlp_mask,
+    mlp_act,
+    mlp_corr,
+    mlp_clip
 );
 
   `include "bnq_defs.vh"
 
   localparam SUM_W = 21;
   localparam ACC_W = BNQ_MLP_ACC_W;
+  localparam SHIFT_W = 5;
+
+  input wire clk;
+  input wire [BNQ_TILE_OUT*SUM_W-1:0] mlp_gather;
+  input wire [BNQ_TILE_OUT*BNQ_BIAS_W-1:0] mlp_bias;
+  input wire [SHIFT_W-1:0] mlp_shift;
+  input wire [ACC_W-1:0] mlp_round;
+  input wire mlp_output;
+  input wire mlp_htanh;
+  input wire [BNQ_TILE_OUT-1:0] mlp_mask;
+  output wire [BNQ_TILE_OUT*BNQ_INT8_W-1:0] mlp_act;
+  output wire [BNQ_TILE_OUT*BNQ_CORR_W-1:0] mlp_corr;
+  output wire [BNQ_TILE_OUT-1:0] mlp_clip;
   localparam signed [ACC_W-1:0] INT8_MAX = 127;
   localparam signed [ACC_W-1:0] INT8_MIN = -128;
   localparam signed [ACC_W-1:0] CORR_MAX = 2047;
@@ -25,7 +38,7 @@ module bnq_mlp_post (
   localparam signed [7:0] HTANH_MIN = -BNQ_HTANH_MAX;
 
   // GATHERED SUMS
-  reg [83:0] mlp_sum_s1;
+  reg [BNQ_TILE_OUT*SUM_W-1:0] mlp_sum_s1;
 
   always @(posedge clk) begin
     mlp_sum_s1 <= mlp_gather;

@@ -2,17 +2,17 @@
 module bnq_mlp_tile #(
     parameter TILE = 0
 ) (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire [   1:0] mlp_copy,
-    input  wire [4607:0] mlp_bus,
-    input  wire [  83:0] mlp_chain_in,
-    output wire [  83:0] mlp_chain_out,
-    input  wire          mlp_load_we,
-    input  wire [ 127:0] mlp_load_weights,
-    input  wire [   1:0] mlp_load_position,
-    input  wire [   3:0] mlp_load_chunk,
-    input  wire          mlp_load_start
+    clk,
+    rst_n,
+    mlp_copy,
+    mlp_bus,
+    mlp_chain_in,
+    mlp_chain_out,
+    mlp_load_we,
+    mlp_load_weights,
+    mlp_load_position,
+    mlp_load_chunk,
+    mlp_load_start
 );
 
   `include "bnq_defs.vh"
@@ -23,12 +23,30 @@ module bnq_mlp_tile #(
   localparam COPIES = 4;
   localparam POSITIONS = 4;
   localparam CHUNKS = 9;
+  localparam COPY_W = 2;
+  localparam POSITION_W = 2;
+  localparam CHUNK_IDX_W = 4;
+  localparam BUS_W = COPIES * POSITIONS * CHUNKS * CHUNK_W;
+  localparam LINK_W = BNQ_TILE_OUT * SUM_W;  // partial sums of one tile
+  localparam WEIGHTS_W = BNQ_TILE_IN * BNQ_TILE_OUT * BNQ_INT8_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [COPY_W-1:0] mlp_copy;
+  input wire [BUS_W-1:0] mlp_bus;
+  input wire [LINK_W-1:0] mlp_chain_in;
+  output wire [LINK_W-1:0] mlp_chain_out;
+  input wire mlp_load_we;
+  input wire [WEIGHTS_W-1:0] mlp_load_weights;
+  input wire [POSITION_W-1:0] mlp_load_position;
+  input wire [CHUNK_IDX_W-1:0] mlp_load_chunk;
+  input wire mlp_load_start;
 
   // LOADED STATE
-  reg [127:0] mlp_weight_q;
-  reg [  1:0] mlp_position_q;
-  reg [  3:0] mlp_chunk_q;
-  reg         mlp_start_q;
+  reg [  WEIGHTS_W-1:0] mlp_weight_q;
+  reg [ POSITION_W-1:0] mlp_position_q;
+  reg [CHUNK_IDX_W-1:0] mlp_chunk_q;
+  reg                   mlp_start_q;
 
   always @(posedge clk) begin
     if (mlp_load_we) begin
@@ -38,8 +56,8 @@ module bnq_mlp_tile #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mlp_position_q <= 2'd0;
-      mlp_chunk_q <= 4'd0;
+      mlp_position_q <= {POSITION_W{1'b0}};
+      mlp_chunk_q <= {CHUNK_IDX_W{1'b0}};
       mlp_start_q <= 1'b1;
     end else if (mlp_load_we) begin
       mlp_position_q <= mlp_load_position;
@@ -89,7 +107,7 @@ module bnq_mlp_tile #(
 
   // MULTIPLY AND ACCUMULATE
   // The four products and the incoming partial sum reduce in one tree, like one 16x16 multiply.
-  reg [BNQ_TILE_OUT*SUM_W-1:0] mlp_chain_q;
+  reg [LINK_W-1:0] mlp_chain_q;
 
   genvar neuron;
   genvar lane;

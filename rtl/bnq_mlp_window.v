@@ -1,17 +1,17 @@
 // Input quantization, look-ahead queue and symbol window of the network.
 module bnq_mlp_window (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire [   1:0] mlp_in_rate,
-    input  wire [   1:0] mlp_win_code,
-    input  wire [   3:0] mlp_insh,
-    input  wire          cpr_valid,
-    input  wire [   7:0] cpr_tag,
-    input  wire [ 191:0] cpr_data,
-    output wire [  15:0] mlp_qsat,
-    output wire          mlp_emit,
-    output wire [   7:0] mlp_emit_tag,
-    output wire [1151:0] mlp_window
+    clk,
+    rst_n,
+    mlp_in_rate,
+    mlp_win_code,
+    mlp_insh,
+    cpr_valid,
+    cpr_tag,
+    cpr_data,
+    mlp_qsat,
+    mlp_emit,
+    mlp_emit_tag,
+    mlp_window
 );
 
   `include "bnq_defs.vh"
@@ -22,6 +22,23 @@ module bnq_mlp_window (
   localparam CHUNKS = 9;
   localparam SYM_Q_W = 4 * BNQ_INT8_W;
   localparam SLOT_Q_W = BNQ_LANES * SYM_Q_W;
+  localparam WIN_CODE_W = 2;
+  localparam INSH_W = 4;
+  localparam QSAT_W = BNQ_LANES * BNQ_POLS * 2;  // one flag per quantized component
+  localparam WINDOW_W = COPIES * CHUNKS * SYM_Q_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [BNQ_RATE_W-1:0] mlp_in_rate;
+  input wire [WIN_CODE_W-1:0] mlp_win_code;
+  input wire [INSH_W-1:0] mlp_insh;
+  input wire cpr_valid;
+  input wire [BNQ_TAG_W-1:0] cpr_tag;
+  input wire [BNQ_SYM_DATA_W-1:0] cpr_data;
+  output wire [QSAT_W-1:0] mlp_qsat;
+  output wire mlp_emit;
+  output wire [BNQ_TAG_W-1:0] mlp_emit_tag;
+  output wire [WINDOW_W-1:0] mlp_window;
 
   // INPUT QUANTIZATION
   // Symbols are quantized once on arrival, which is exact because a window never mixes two epochs.

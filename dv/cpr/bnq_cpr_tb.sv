@@ -39,6 +39,7 @@ module bnq_cpr_tb;
   int fixed_rate;  // -1 random
   int fixed_p;
   int fixed_n;
+  int sweep_n;  // window code steps through 0 to 7, one per epoch
   int fixed_ki;  // -1 random
   int expect_loop_clip;
   int epoch_pct;  // chance in percent that a frame start lands new settings
@@ -108,6 +109,7 @@ module bnq_cpr_tb;
   longint dut_sat_out;
   longint dut_sat_loop;
   int inflight[2];  // slots of each epoch parity not yet fed back
+  int window_slots[8];  // data slots sent with each window code
   int loop_updates;  // frequency loop updates that reached the NCO
 
   function automatic int sext12(input logic [11:0] value);
@@ -214,6 +216,8 @@ module bnq_cpr_tb;
   int cur_rate;
   int cur_dec;
   int cur_fmt;
+  int cur_n;
+  int epochs;
 
   function automatic logic [BNQ_CFG_W-1:0] random_cfg(input int restart);
     logic [BNQ_CFG_W-1:0] cfg;
@@ -225,7 +229,8 @@ module bnq_cpr_tb;
     cfg[BNQ_CFG_RATE+:2] = (fixed_rate >= 0) ? fixed_rate[1:0] : 2'($urandom_range(2, 0));
     cfg[BNQ_CFG_FMT+:2] = 2'(fmt);
     cfg[BNQ_CFG_BPS_P+:2] = (fixed_p >= 0) ? fixed_p[1:0] : 2'($urandom_range(2, 0));
-    cfg[BNQ_CFG_BPS_N+:3] = (fixed_n >= 0) ? fixed_n[2:0] : 3'($urandom_range(7, 0));
+    cfg[BNQ_CFG_BPS_N+:3] = (sweep_n != 0) ? 3'(epochs % 8) :
+        (fixed_n >= 0) ? fixed_n[2:0] : 3'($urandom_range(7, 0));
     cfg[BNQ_CFG_DEC_SHIFT+:4] = 4'($urandom_range(dec_max, 5));
     // The decision-aided detector of 16QAM and 64QAM is not built yet.
     cfg[BNQ_CFG_FD_EN] = (fmt != 0 && !qam_fd) ?
@@ -274,6 +279,8 @@ module bnq_cpr_tb;
     cur_rate = cfg[BNQ_CFG_RATE+:2];
     cur_fmt = cfg[BNQ_CFG_FMT+:2];
     cur_dec = cfg[BNQ_CFG_DEC_SHIFT+:4];
+    cur_n = cfg[BNQ_CFG_BPS_N+:3];
+    epochs++;
     fd_on = cfg[BNQ_CFG_FD_EN];
     slots_per_beat = 1 << cur_rate;
   endtask
@@ -411,6 +418,7 @@ module bnq_cpr_tb;
       end
       send_slot(1'b0, tag);
       data_slots++;
+      window_slots[cur_n]++;
       slot_in_beat = (slot_in_beat + 1) % slots_per_beat;
       if (tag[BNQ_TAG_LAST]) begin
         stream_open = 0;
@@ -429,6 +437,7 @@ module bnq_cpr_tb;
     if (!$value$plusargs("rate=%d", fixed_rate)) fixed_rate = -1;
     if (!$value$plusargs("p=%d", fixed_p)) fixed_p = -1;
     if (!$value$plusargs("n=%d", fixed_n)) fixed_n = -1;
+    if (!$value$plusargs("sweep_n=%d", sweep_n)) sweep_n = 0;
     if (!$value$plusargs("ki=%d", fixed_ki)) fixed_ki = -1;
     if (!$value$plusargs("loop_clip=%d", expect_loop_clip)) expect_loop_clip = 0;
     if (!$value$plusargs("epoch=%d", epoch_pct)) epoch_pct = 10;
@@ -476,6 +485,14 @@ module bnq_cpr_tb;
     if (expect_loop_clip != 0 && dut_sat_loop == 0)
       report_error("the loop frequency never clamped");
     $display("loop updates applied %0d", loop_updates);
+    $display("data slots by window code: %0d %0d %0d %0d %0d %0d %0d %0d", window_slots[0],
+             window_slots[1], window_slots[2], window_slots[3], window_slots[4], window_slots[5],
+             window_slots[6], window_slots[7]);
+    if (sweep_n != 0) begin
+      foreach (window_slots[code]) begin
+        if (window_slots[code] == 0) report_error($sformatf("no data slot with window code %0d", code));
+      end
+    end
     $display("clips: NCO %0d, CPR %0d, loop %0d (loop clips are not reported by the model)",
              dut_sat_nco, dut_sat_out, dut_sat_loop);
     if (errors == 0) begin

@@ -2,6 +2,7 @@
 +incdir+rtl/include
 rtl/bnq_ram_1r1w.v
 rtl/bnq_cpr_angle.v
+rtl/bnq_cpr_round.v
 rtl/bnq_cpr_requant.v
 rtl/bnq_cpr_nco.v
 rtl/bnq_cpr_fd.v

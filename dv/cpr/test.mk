@@ -1,5 +1,6 @@
 UNIT_TESTS += cpr_random_seed1 cpr_random_seed2 cpr_full_rate cpr_slow_source cpr_rate1_n64 cpr_rate4_p64 \
-	cpr_qam cpr_freq_loop cpr_qam_freq_loop cpr_loop_clamp cpr_slips cpr_random_start cpr_freq_loop_pads
+	cpr_qam cpr_freq_loop cpr_qam_freq_loop cpr_loop_clamp cpr_slips cpr_random_start cpr_freq_loop_pads \
+	cpr_windows_rate4 cpr_windows_rate2 cpr_windows_rate1
 
 CPR_TB_F := dv/cpr/tb.f
 CPR_DUT_MODULES := bnq_cpr bnq_cpr_nco bnq_cpr_fd bnq_cpr_angle bnq_cpr_bps bnq_cpr_metric bnq_cpr_out bnq_ram_1r1w
@@ -47,4 +48,13 @@ cpr_loop_clamp:
 cpr_freq_loop_pads:
 	$(call sim_test,$@,$(CPR_TB_F),$(BNQ_MODEL_C),bnq_cpr_tb,12,+slots=3000 +fd=1 +fd_pads=1 +stream=60,)
 
+# WINDOW LENGTHS
+# Each epoch takes the next window code, so every window length from 8 to 64 symbols runs in each mode.
+cpr_windows_rate4:
+	$(call sim_test,$@,$(CPR_TB_F),$(BNQ_MODEL_C),bnq_cpr_tb,14,+slots=3000 +rate=0 +sweep_n=1 +epoch=30,)
 
+cpr_windows_rate2:
+	$(call sim_test,$@,$(CPR_TB_F),$(BNQ_MODEL_C),bnq_cpr_tb,15,+slots=3000 +rate=1 +sweep_n=1 +epoch=30 +qam=1,)
+
+cpr_windows_rate1:
+	$(call sim_test,$@,$(CPR_TB_F),$(BNQ_MODEL_C),bnq_cpr_tb,16,+slots=3000 +rate=2 +sweep_n=1 +epoch=30 +gap=0,)

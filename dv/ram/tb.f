@@ -1,3 +1,4 @@
++incdir+rtl/include
 -f rtl/bnq_macros.f
 rtl/bnq_rst_sync.v
 rtl/bnq_ram_sp.v
