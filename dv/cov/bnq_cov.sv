@@ -1,58 +1,110 @@
 // Test plan cover points of the stream build, bound into bnq_top.
 module bnq_cov (
-    input logic         clk,
-    input logic         rst_sync_n,
-    input logic         dp_rst_n,
-    input logic         s_axis_tvalid,
-    input logic         s_axis_tready,
-    input logic         s_axis_tuser,
-    input logic         m_axis_tvalid,
-    input logic [  3:0] m_axis_tuser,
-    input logic         m_axis_tlast,
-    input logic         psel,
-    input logic         penable,
-    input logic         pwrite,
-    input logic [ 15:0] paddr,
-    input logic [ 31:0] prdata,
-    input logic         pready,
-    input logic         pslverr,
-    input logic [180:0] csr_cfg0,
-    input logic [180:0] csr_cfg1,
-    input logic         csr_epoch,
-    input logic         in_land,
-    input logic         in_valid,
-    input logic [  7:0] in_tag,
-    input logic         in_overrun,
-    input logic         in_short,
-    input logic         adapt_dd,
-    input logic         adapt_sing,
-    input logic         cpr_valid,
-    input logic [  7:0] cpr_tag,
-    input logic [  1:0] cpr_slip,
-    input logic         mlp_load_req,
-    input logic         mlp_load_bank,
-    input logic         wmem_load_busy,
-    input logic         mlp_valid,
-    input logic [  7:0] mlp_tag,
-    input logic         mlp_nocorr,
-    input logic         mlp_done,
-    input logic         out_late,
-    input logic         out_epoch_done,
-    input logic [  5:0] in_sat_agc,
-    input logic [  5:0] mimo_sat,
-    input logic [  5:0] cpr_sat_nco,
-    input logic [  5:0] cpr_sat_out,
-    input logic [  5:0] adapt_sat_err,
-    input logic [  5:0] in_sat_loop,
-    input logic [  5:0] adapt_sat_loop,
-    input logic [  5:0] cpr_sat_loop,
-    input logic [  5:0] mlp_sat_in,
-    input logic [  5:0] mlp_sat_hid,
-    input logic [  5:0] mlp_sat_out,
-    input logic [  5:0] out_sat
+    clk,
+    rst_sync_n,
+    dp_rst_n,
+    s_axis_tvalid,
+    s_axis_tready,
+    s_axis_tuser,
+    m_axis_tvalid,
+    m_axis_tuser,
+    m_axis_tlast,
+    psel,
+    penable,
+    pwrite,
+    paddr,
+    prdata,
+    pready,
+    pslverr,
+    csr_cfg0,
+    csr_cfg1,
+    csr_epoch,
+    in_land,
+    in_valid,
+    in_tag,
+    in_overrun,
+    in_short,
+    adapt_dd,
+    adapt_sing,
+    cpr_valid,
+    cpr_tag,
+    cpr_slip,
+    mlp_load_req,
+    mlp_load_bank,
+    wmem_load_busy,
+    mlp_valid,
+    mlp_tag,
+    mlp_nocorr,
+    mlp_done,
+    out_late,
+    out_epoch_done,
+    in_sat_agc,
+    mimo_sat,
+    cpr_sat_nco,
+    cpr_sat_out,
+    adapt_sat_err,
+    in_sat_loop,
+    adapt_sat_loop,
+    cpr_sat_loop,
+    mlp_sat_in,
+    mlp_sat_hid,
+    mlp_sat_out,
+    out_sat
 );
 
   `include "bnq_defs.vh"
+
+  input logic clk;
+  input logic rst_sync_n;
+  input logic dp_rst_n;
+  input logic s_axis_tvalid;
+  input logic s_axis_tready;
+  input logic s_axis_tuser;
+  input logic m_axis_tvalid;
+  input logic [3:0] m_axis_tuser;
+  input logic m_axis_tlast;
+  input logic psel;
+  input logic penable;
+  input logic pwrite;
+  input logic [15:0] paddr;
+  input logic [31:0] prdata;
+  input logic pready;
+  input logic pslverr;
+  input logic [180:0] csr_cfg0;
+  input logic [180:0] csr_cfg1;
+  input logic csr_epoch;
+  input logic in_land;
+  input logic in_valid;
+  input logic [BNQ_TAG_W-1:0] in_tag;
+  input logic in_overrun;
+  input logic in_short;
+  input logic adapt_dd;
+  input logic adapt_sing;
+  input logic cpr_valid;
+  input logic [BNQ_TAG_W-1:0] cpr_tag;
+  input logic [1:0] cpr_slip;
+  input logic mlp_load_req;
+  input logic mlp_load_bank;
+  input logic wmem_load_busy;
+  input logic mlp_valid;
+  input logic [BNQ_TAG_W-1:0] mlp_tag;
+  input logic mlp_nocorr;
+  input logic mlp_done;
+  input logic out_late;
+  input logic out_epoch_done;
+  input logic [5:0] in_sat_agc;
+  input logic [5:0] mimo_sat;
+  input logic [5:0] cpr_sat_nco;
+  input logic [5:0] cpr_sat_out;
+  input logic [5:0] adapt_sat_err;
+  input logic [5:0] in_sat_loop;
+  input logic [BNQ_LOOP_CNT_W-1:0] adapt_sat_loop;
+  input logic [5:0] cpr_sat_loop;
+  input logic [5:0] mlp_sat_in;
+  input logic [BNQ_HID_CNT_W-1:0] mlp_sat_hid;
+  input logic [BNQ_MLP_OUT_CNT_W-1:0] mlp_sat_out;
+  input logic [5:0] out_sat;
+
   `include "bnq_regs.vh"
 
   // SETTINGS OF A SLOT

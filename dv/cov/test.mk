@@ -9,7 +9,11 @@ COV_VL_OBJ = $(addprefix $(abspath $(COV_DIR))/,$(notdir $(TB_C:.c=.o)))
 # that four at a time finish together.
 COV_RUNS := budget:41 sustain:21 commit:31 e2e_m1:13 resets:61 qam16:14 qam64:15 e2e_m2:12 \
 	e2e_m4:11 saturation:51 review_shadow:81 review_dp_reset:82 review_replace:83 late:72 \
-	drain:71 review_streams:84
+	drain:71 review_streams:84 corner_bps_m4:101 corner_bps_m2:102 corner_bps_m1:103 \
+	corner_sing_m4:111 corner_sing_m1:113 corner_sing_clamp_m2:112 corner_slip_m4:121 \
+	corner_slip_m2:122 corner_slip_m1:123 corner_modes:131 corner_budget:132 corner_sat_m2:142 \
+	corner_sat_m1:143 corner_dp_reset:151 corner_replace:152 counter_dp_reset:201 \
+	counter_epoch:221 mon_estimates:101 mon_snapshot:102
 COV_RUN_TARGETS := $(addprefix cov_run_,$(foreach run,$(COV_RUNS),$(firstword $(subst :, ,$(run)))))
 
 .PHONY: coverage cov_build cov_runs cov_report $(COV_RUN_TARGETS)

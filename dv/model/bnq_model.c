@@ -1,3 +1,4 @@
+#include <limits.h>
 #include <stdlib.h>
 #include <string.h>
 
@@ -25,7 +26,7 @@ enum { ERR_OVERRUN, ERR_LATE, ERR_CMT_RANGE, ERR_CMT_BUDGET, ERR_CMT_BUSY, ERR_S
 enum { SH_MODE, SH_AGC, SH_AGC_TARGET, SH_EQ, SH_CMA_R, SH_DD, SH_SING, SH_CPR, SH_SLIP, SH_NCO_F0, SH_OUTP, SH_N };
 
 static const uint32_t shadow_mask[SH_N] = {0x33,       0xFFFF00F1, 0xFFFF, 0x1F1FF71F, 0xFFFFFF, 0xFFFF00F1,
-                                           0xF1,       0x3FF71F33, 0xFFFF, 0xFFFFFF,   0x303};
+                                           0xF1,       0x3FF71F73, 0xFFFF, 0xFFFFFF,   0x303};
 static const uint32_t shadow_reset[SH_N] = {0x0,        0x01000081, 0x8000, 0x1414000F, 0x8000, 0x0,
                                             0xE0,       0x3F000731, 0x1C00, 0x0,        0x2};
 
@@ -66,7 +67,8 @@ typedef struct {
   uint32_t ctrl, irq_en, err;
   uint32_t shadow[SH_N];
   uint32_t taps[4][15];
-  uint32_t snap[4][15];
+  bnq_mon mon;
+  uint32_t read_mask;
   uint32_t shape[2][2];
   uint32_t bank[2][512];
 
@@ -230,6 +232,7 @@ static void emit_beat(model_t *m, beat_t *b) {
   o.release = b->arrival + LATENCY;
   if (!b->lost) {
     out_push(m, &o);
+    bnq_mon_beat(&m->mon, o.release, o.tdata, c, b->landing || b->rstart);
     if (m->rel_head + m->rel_count == m->rel_cap) {
       memmove(m->rel, m->rel + m->rel_head, sizeof(long long) * (size_t)m->rel_count);
       m->rel_head = 0;
@@ -245,7 +248,7 @@ static void emit_beat(model_t *m, beat_t *b) {
 /* Runs the datapath as far as the input allows and queues every finished beat. */
 static void advance(model_t *m) {
   bnq_eng *e = &m->eng;
-  bnq_eng_pump(e);
+  bnq_mon_pump(&m->mon, e);
   while (m->beat_head < m->beat_count) {
     beat_t *b = &m->beats[m->beat_head];
     if (e->p_mlp < b->first_slot + b->nslots) break;
@@ -271,6 +274,7 @@ static void beat_enter(model_t *m, beat_t *b, long long entry) {
   int nslots = 4 / c->S;
   m->has_cut = 1;
   m->cut_end = entry + nslots - 1;
+  bnq_mon_enter(&m->mon, b->arrival, e->base + e->count);
 
   if (b->new_seg || m->st.force_seg) {
     bnq_eng_new_seg(e);
@@ -374,7 +378,6 @@ static void model_reset(model_t *m) {
   memset(m->taps, 0, sizeof(m->taps));
   m->taps[0][7] = 1024;
   m->taps[3][7] = 1024;
-  memset(m->snap, 0, sizeof(m->snap));
   memset(m->shape, 0, sizeof(m->shape));
   m->cur = cfg_new(m);
   cfg_from_regs(m, m->cur, 0);
@@ -391,6 +394,7 @@ static void model_reset(model_t *m) {
   m->beat_head = m->beat_count = 0;
   m->out_head = m->out_count = 0;
   bnq_eng_reset(&m->eng);
+  bnq_mon_reset(&m->mon, m->eng.base + m->eng.count);
   m->eng.bank_mem = (const uint32_t(*)[512])m->bank;
   m->eng.shape_reg = (const uint32_t(*)[2])m->shape;
   counters_clear(m);
@@ -399,6 +403,7 @@ static void model_reset(model_t *m) {
 void *bnq_model_new(void) {
   model_t *m = calloc(1, sizeof(*m));
   bnq_eng_init(&m->eng, 1, 1);
+  bnq_mon_init(&m->mon);
   m->now = -1;
   model_reset(m);
   return m;
@@ -413,6 +418,7 @@ void bnq_model_free(void *h) {
     m->cfgs = n;
   }
   bnq_eng_free(&m->eng);
+  bnq_mon_free(&m->mon);
   free(m->beats);
   free(m->outs);
   free(m->rel);
@@ -441,6 +447,7 @@ static void dp_reset_begin(model_t *m, long long cycle) {
   while (m->rel_count > 0 && m->rel[m->rel_head + m->rel_count - 1] >= cycle + 1) m->rel_count--;
   m->beat_head = m->beat_count = 0;
   bnq_eng_reset(e);
+  bnq_mon_dp_reset(&m->mon, cycle, e->base + e->count);
   m->has_cut = 0;
   memset(&m->st, 0, sizeof(m->st));
   m->st.next_rstart = 1;
@@ -498,14 +505,6 @@ static int tap_index(int addr, int base, int *f, int *k) {
   return *k < 15;
 }
 
-static uint32_t live_tap(model_t *m, int f, int k) {
-  bnq_eng *e = &m->eng;
-  int d = k - 7;
-  if (!e->taps_valid || (d < 0 ? -d : d) > (m->cur->ntaps - 1) / 2) return 0;
-  uint32_t re = (uint32_t)(e->acc_use[f][k][0] >> 16) & 0xFFF, im = (uint32_t)(e->acc_use[f][k][1] >> 16) & 0xFFF;
-  return re | (im << 16);
-}
-
 int bnq_model_apb_write(void *h, long long cycle, int addr_in, int data_in) {
   model_t *m = h;
   int addr = addr_in & 0xFFFC, f, k;
@@ -518,9 +517,7 @@ int bnq_model_apb_write(void *h, long long cycle, int addr_in, int data_in) {
     uint32_t old = m->ctrl;
     if (data & 4) counters_clear(m);
     m->ctrl = data & 0xB;
-    if ((data & 8) && !(old & 8))
-      for (f = 0; f < 4; f++)
-        for (k = 0; k < 15; k++) m->snap[f][k] = live_tap(m, f, k);
+    if (data & 8) bnq_mon_snap_write(&m->mon, cycle);
     if ((data & 2) && !(old & 2)) dp_reset_begin(m, cycle);
     if (!(data & 2) && (old & 2)) dp_reset_end(m, cycle);
     return 0;
@@ -528,6 +525,11 @@ int bnq_model_apb_write(void *h, long long cycle, int addr_in, int data_in) {
   if (addr == REG_COMMIT) {
     if (data & 1) commit(m, cycle, data);
     return 0;
+  }
+  int mon_err = bnq_mon_write(&m->mon, cycle, addr, data);
+  if (mon_err >= 0) {
+    if (mon_err) m->err |= 1u << ERR_APB;
+    return mon_err;
   }
   if (addr == REG_ERR) {
     m->err &= ~(data & 0x3FF);
@@ -580,6 +582,21 @@ int bnq_model_apb_read(void *h, long long cycle, int addr_in, int *data) {
   uint32_t v = 0;
   set_time(m, cycle);
   advance(m);
+  m->read_mask = 0xFFFFFFFFu;
+
+  long long due = LLONG_MAX;
+  if (m->beat_head < m->beat_count) due = m->beats[m->beat_head].arrival + LATENCY;
+  if (m->has_wait && m->wait.arrival + LATENCY < due) due = m->wait.arrival + LATENCY;
+  int mon_err = bnq_mon_read(&m->mon, cycle, addr, due, &v, &m->read_mask);
+  if (mon_err > 0) {
+    m->err |= 1u << ERR_APB;
+    *data = 0;
+    return 1;
+  }
+  if (mon_err == 0) {
+    *data = (int)v;
+    return 0;
+  }
 
   if (addr == REG_ID) {
     v = 0x424E5101u;
@@ -648,6 +665,7 @@ void bnq_model_beat(void *h, long long cycle, const svBitVecVal *tdata, int sof,
     if (!b.sof) return;
 
     /* the frame start replaces the waiting beat and takes over its landing */
+    bnq_mon_arrive(&m->mon, cycle, m->wait.arrival);
     m->st = m->wait_snap;
     if (m->wait.landing) {
       b.landing = 1;
@@ -655,6 +673,7 @@ void bnq_model_beat(void *h, long long cycle, const svBitVecVal *tdata, int sof,
     }
   } else {
     m->wait_snap = m->st;
+    bnq_mon_arrive(&m->mon, cycle, -1);
   }
   beat_decide(m, &b, cycle, last != 0);
   m->wait = b;
@@ -694,4 +713,10 @@ int bnq_model_busy(void *h, long long cycle) {
   advance(m);
   set_time(m, cycle);
   return busy_at(m, cycle);
+}
+
+/* Bits of the last read whose value is certain at its cycle. */
+int bnq_model_read_mask(void *h) {
+  model_t *m = h;
+  return (int)m->read_mask;
 }

@@ -28,6 +28,7 @@ void bnq_model_beat(void *h, long long cycle, const svBitVecVal *tdata, int sof,
 int bnq_model_out(void *h, svBitVecVal *tdata, int *tuser, int *tlast, long long *release_cycle);
 void bnq_model_flush(void *h);
 int bnq_model_busy(void *h, long long cycle);
+int bnq_model_read_mask(void *h);
 
 /* UNIT REFERENCES */
 int bnq_ref_mimo_symbol(const int *taps, int ntaps, const int *regr, int *y);
@@ -39,6 +40,28 @@ int bnq_ref_cpr_get(void *h, int *tag, int *v, int *slip, int *fb, int *sat_nco,
 void bnq_ref_mlp_symbol(int shape0, int shape1, const int *bank, const int *win, int *corr, int *sat_in,
                         int *sat_hid, int *sat_out);
 int bnq_ref_mlp_cost(int shape0);
+
+/* TEST-CHIP MODEL */
+void *bnq_tc_new(void);
+void bnq_tc_free(void *h);
+void bnq_tc_rst(void *h, long long cycle);
+void bnq_tc_step(void *h, long long cycle);
+const char *bnq_tc_message(void *h);
+int bnq_tc_apb_write(void *h, long long cycle, int addr, int data);
+int bnq_tc_apb_read(void *h, long long cycle, int addr, int *data);
+void bnq_tc_probe_in(long long cycle, const svBitVecVal *tdata, int sof, int last);
+int bnq_tc_out(void *h, svBitVecVal *tdata, int *tuser, int *tlast, long long *release_cycle);
+int bnq_tc_aw(void *h, long long cycle, int id, int addr, int len, int size, int burst);
+void bnq_tc_w(void *h, long long cycle, const svBitVecVal *data, int strb, int last);
+int bnq_tc_b(void *h, long long cycle, int id, int resp);
+int bnq_tc_ar(void *h, long long cycle, long long presented, int id, int addr, int len, int size, int burst);
+int bnq_tc_r(void *h, long long cycle, int id, const svBitVecVal *data, int resp, int last);
+int bnq_tc_beat_addr(int addr, int len, int size, int burst, int beat);
+int bnq_tc_outstanding(void *h);
+int bnq_tc_reg(void *h, int offset);
+int bnq_tc_running(void *h, long long *done_cycle);
+long long bnq_tc_played(void *h);
+long long bnq_tc_first_beat(void *h);
 
 #ifdef __cplusplus
 }

@@ -31,6 +31,8 @@ void bnq_eng_reset(bnq_eng *e) {
   e->tap_qn = e->nco_qn = 0;
   e->dd_mode = e->dd_run = 0;
   e->blocks = 0;
+  e->adapt_seen = e->adapt_last_dd = 0;
+  e->adapt_skip = 0;
   e->mlp_loaded = 0;
   e->kwin = 0;
   e->taps_valid = 0;
@@ -293,10 +295,27 @@ void bnq_adapt_slot(bnq_eng *e, bnq_slot *s) {
   const bnq_cfg *c = s->cfg;
   long g = s - e->slots + e->base;
   int err_sat = 0, loop = 0;
+  int start = s->estart, restart = s->restart || s->rstart;
+
+  /* an epoch without DD.EN after one with it leaves out its blocks that start before slot 128 */
   if (s->estart) {
+    e->adapt_skip = e->adapt_seen && e->adapt_last_dd && !c->dd_en ? (c->adapt_blk == 3 ? 256 : 128) : 0;
+    e->adapt_skip_restart = restart;
+  }
+  e->adapt_seen = 1;
+  e->adapt_last_dd = c->dd_en;
+  if (e->adapt_skip) {
+    if (g - s->lstart < e->adapt_skip) return;
+    if (g - s->lstart == e->adapt_skip) {
+      start = 1;
+      restart = e->adapt_skip_restart;
+    }
+  }
+
+  if (start) {
     memset(e->grad, 0, sizeof(e->grad));
     e->dd_sum = 0;
-    if (s->restart || s->rstart) e->dd_mode = e->dd_run = e->blocks = 0;
+    if (restart) e->dd_mode = e->dd_run = e->blocks = 0;
     for (int i = 0; i < 8; i++)
       if (e->lsnap[i].lstart == s->lstart) memcpy(e->acc_cur, e->lsnap[i].acc, sizeof(e->acc_cur));
   }

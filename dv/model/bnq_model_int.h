@@ -130,6 +130,9 @@ typedef struct bnq_eng {
   int64_t dd_sum;
   int dd_run, dd_mode;
   int blocks; /* gradient blocks ended since the adaptation started */
+  int adapt_seen, adapt_last_dd; /* a data slot since the reset, and its DD.EN */
+  long adapt_skip;                /* slots an epoch after DD leaves out of the adaptation */
+  int adapt_skip_restart;
 
   /* NCO AND FREQUENCY LOOP */
   uint32_t theta_next;
@@ -181,5 +184,61 @@ int bnq_cpr2_step(bnq_eng *e);
 int bnq_mlp_step(bnq_eng *e);
 int bnq_sample(bnq_eng *e, const bnq_slot *s, long n, int p, int c);
 int bnq_seg_ready(bnq_eng *e, const bnq_slot *s, long pos_needed, long done_ptr);
+
+/* MONITOR */
+#define BNQ_MON_RESULTS 8
+
+typedef struct bnq_mon_out {
+  long long release;
+  uint32_t tdata[5];
+  int fmt, u, start;
+} bnq_mon_out;
+
+typedef struct bnq_mon_result {
+  long long at; /* release cycle of the block's last beat */
+  uint32_t x, y;
+} bnq_mon_result;
+
+typedef struct bnq_mon {
+  uint32_t ctrl;
+
+  /* block in progress */
+  int open, fmt, u;
+  long count;
+  uint64_t sum[2];
+
+  /* output beats queued by the model that have not yet left */
+  bnq_mon_out *q;
+  long q_head, q_count, q_cap;
+
+  /* results */
+  bnq_mon_result res[BNQ_MON_RESULTS];
+  int res_count;
+  uint32_t x, y, seq;
+  int valid;
+
+  /* snapshot */
+  int armed, selected, done, unknown, captured;
+  long long arm_cycle, arrival;
+  long pick;       /* first slot of the snapshot beat, -1 until it enters the cutter */
+  long first_slot; /* first slot after a reset, which finds U at 0 */
+  uint32_t new_taps[4][15], new_u, new_theta, new_freq;
+  uint32_t snap_taps[4][15], snap_u, snap_theta, snap_freq;
+} bnq_mon;
+
+int bnq_mon_tlog(int i);
+int bnq_mon_texp(int j);
+uint32_t bnq_mon_estimate(uint64_t energy, int blk, int u, int fmt);
+void bnq_mon_init(bnq_mon *mon);
+void bnq_mon_free(bnq_mon *mon);
+void bnq_mon_reset(bnq_mon *mon, long next_slot);
+void bnq_mon_beat(bnq_mon *mon, long long release, const uint32_t *tdata, const bnq_cfg *c, int start);
+void bnq_mon_dp_reset(bnq_mon *mon, long long cycle, long next_slot);
+void bnq_mon_snap_write(bnq_mon *mon, long long cycle);
+void bnq_mon_arrive(bnq_mon *mon, long long cycle, long long replaced);
+void bnq_mon_enter(bnq_mon *mon, long long arrival, long first_slot);
+void bnq_mon_pump(bnq_mon *mon, bnq_eng *e);
+int bnq_mon_write(bnq_mon *mon, long long cycle, int addr, uint32_t data);
+int bnq_mon_read(bnq_mon *mon, long long cycle, int addr, long long due, uint32_t *data, uint32_t *mask);
 
 #endif

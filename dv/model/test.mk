@@ -1,8 +1,8 @@
-UNIT_TESTS += model_selftest model_stream
+UNIT_TESTS += model_selftest model_stream model_monitor
 
 # The reference model sources, for every testbench that links the model.
 BNQ_MODEL_C := dv/model/bnq_model.c dv/model/bnq_model_arith.c dv/model/bnq_model_front.c \
-	dv/model/bnq_model_cpr.c dv/model/bnq_model_mlp.c
+	dv/model/bnq_model_cpr.c dv/model/bnq_model_mlp.c dv/model/bnq_model_mon.c
 MODEL_CC := cc -O2 -std=c11 -Wall -Werror
 
 # The model tests are C programs. A build failure fails the test like a run failure.
@@ -32,3 +32,6 @@ model_selftest:
 
 model_stream:
 	$(call model_c_test,$@,dv/model/test/bnq_model_stream.c)
+
+model_monitor:
+	$(call model_c_test,$@,dv/model/test/bnq_model_mon_test.c)

@@ -184,6 +184,10 @@ module bnq_tb;
   int missing_reported = -1;
   longint extra_reported = -1;
 
+  // DATAPATH RESET, as written by the last CTRL write
+  bit dp_reset_on;
+  longint dp_reset_set;
+
   task automatic compare_outputs();
     bit [159:0] data;
     int user;
@@ -275,6 +279,7 @@ module bnq_tb;
           counted_out = 0;
         end
         rst_seen = 1'b1;
+        dp_reset_on = 1'b0;
         if (s_axis_tready !== 1'b0) fail("s_axis_tready not low in reset");
         if (m_axis_tvalid !== 1'b0) fail("m_axis_tvalid not low in reset");
       end else begin
@@ -300,6 +305,10 @@ module bnq_tb;
             expected_err = bnq_model_apb_write(model, cycle, int'(paddr), int'(pwdata));
             if (paddr == BNQ_REG_CTRL && pwdata[BNQ_CTRL_DP_RESET] && expected_err == 0)
               drop_expected(cycle + 1);
+            if (paddr == BNQ_REG_CTRL && expected_err == 0) begin
+              if (pwdata[BNQ_CTRL_DP_RESET] && !dp_reset_on) dp_reset_set = cycle;
+              dp_reset_on = pwdata[BNQ_CTRL_DP_RESET];
+            end
             if (paddr == BNQ_REG_CTRL && pwdata[BNQ_CTRL_CNT_CLEAR] && expected_err == 0) begin
               counted_in  = 0;
               counted_out = 0;

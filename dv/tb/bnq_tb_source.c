@@ -1,6 +1,7 @@
 #include <math.h>
 #include <stdint.h>
 #include <stdlib.h>
+#include <string.h>
 
 #define SOURCE_PI 3.14159265358979323846
 
@@ -21,6 +22,14 @@ typedef struct {
   double isi[2];         /* echo one sample later, re and im */
   double next[2][2];     /* next symbol per polarization */
   double last[2][2];     /* last sample per polarization, before the echo */
+  long long samples;     /* samples drawn so far per polarization */
+  double step_phase[2];  /* phase added by the steps so far, per received polarization */
+  int steps;
+  struct {
+    long long symbol;
+    int mask; /* bit q: received polarization q */
+    double radians;
+  } step[64];
 } source_t;
 
 /* RANDOM NUMBERS */
@@ -89,6 +98,37 @@ void *bnq_tb_source_new(int seed, int kind, int format, int amplitude, double sn
 
 void bnq_tb_source_free(void *handle) { free(handle); }
 
+/* CHANNEL SHAPES */
+/* Rotation angle theta 0 gives the identity, so each received polarization
+   carries its own tributary. */
+void bnq_tb_source_jones(void *handle, double theta, double phi, double echo) {
+  source_t *s = (source_t *)handle;
+  memset(s->jones, 0, sizeof(s->jones));
+  s->jones[0][0][0] = cos(theta);
+  s->jones[0][1][0] = -sin(theta) * cos(phi);
+  s->jones[0][1][1] = sin(theta) * sin(phi);
+  s->jones[1][0][0] = sin(theta) * cos(phi);
+  s->jones[1][0][1] = sin(theta) * sin(phi);
+  s->jones[1][1][0] = cos(theta);
+  s->isi[0] *= echo;
+  s->isi[1] *= echo;
+}
+
+/* The step takes effect on the symbol instant of the given symbol, so the
+   sample before it still carries the old phase. Returns 1 when the table is
+   full and the step is not taken. */
+int bnq_tb_source_step(void *handle, long long symbol, int mask, double radians) {
+  source_t *s = (source_t *)handle;
+  if (s->steps >= 64) return 1;
+  s->step[s->steps].symbol = symbol;
+  s->step[s->steps].mask = mask;
+  s->step[s->steps].radians = radians;
+  s->steps++;
+  return 0;
+}
+
+long long bnq_tb_source_symbols(void *handle) { return ((source_t *)handle)->samples / 2; }
+
 /* One beat: eight samples per polarization at two samples per symbol. */
 void bnq_tb_source_beat(void *handle, uint32_t *tdata) {
   source_t *s = (source_t *)handle;
@@ -123,9 +163,14 @@ void bnq_tb_source_beat(void *handle, uint32_t *tdata) {
       }
       s->phase += s->frequency + s->linewidth * gaussian(s);
       s->phase = fmod(s->phase, 2.0 * SOURCE_PI);
-      double c = cos(s->phase);
-      double sn = sin(s->phase);
+      if (s->samples % 2 == 0)
+        for (int i = 0; i < s->steps; i++)
+          if (s->step[i].symbol == s->samples / 2)
+            for (int q = 0; q < 2; q++)
+              if (s->step[i].mask >> q & 1) s->step_phase[q] += s->step[i].radians;
       for (int q = 0; q < 2; q++) {
+        double c = cos(s->phase + s->step_phase[q]);
+        double sn = sin(s->phase + s->step_phase[q]);
         double re = 0.0;
         double im = 0.0;
         for (int p = 0; p < 2; p++) {
@@ -141,5 +186,6 @@ void bnq_tb_source_beat(void *handle, uint32_t *tdata) {
     uint32_t word = 0;
     for (int c = 0; c < 4; c++) word |= ((uint32_t)byte[c] & 0xFFu) << (8 * c);
     tdata[k] = word;
+    s->samples++;
   }
 }

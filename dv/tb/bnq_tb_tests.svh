@@ -64,21 +64,28 @@ task automatic reset_mid_traffic();
 endtask
 
 // Checks that the beat held during a reset is taken in the cycle after
-// the write that lets the stream in.
+// the write that lets the stream in. After a datapath reset it is taken two
+// cycles after that write, and no earlier than three cycles after the drain
+// that follows the write that set DP_RESET.
 task automatic release_stream(input int ctrl_value);
   int idle_max = apb_idle_max;
   longint released;
+  longint due;
+  bit from_dp_reset = dp_reset_on;
+  longint drain_end = dp_reset_set + BNQ_DP_DRAIN + 3;
   int value;
   apb_idle_max = 0;
   first_accept = -1;
   apb_write(BNQ_REG_CTRL, ctrl_value);
   released = apb_cycle;
+  due = from_dp_reset ? (released + 2 > drain_end ? released + 2 : drain_end) : released + 1;
   apb_peek(BNQ_REG_STATUS, value);
   apb_idle_max = idle_max;
-  repeat (4) step();
-  if (first_accept != released + 1)
+  while (cycle < due + 3) step();
+  if (first_accept != due)
     fail($sformatf(
-         "held beat taken in cycle %0d, CTRL write completed in %0d", first_accept, released));
+         "held beat taken in cycle %0d, expected %0d, CTRL write completed in %0d", first_accept, due,
+         released));
 endtask
 
 task automatic dp_reset_pulse(input int cycles);

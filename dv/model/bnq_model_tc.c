@@ -1,0 +1,1015 @@
+#include <stdarg.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "bnq_model.h"
+
+/* ADDRESS MAP AND REGISTERS */
+#define TC_WORDS 2048
+#define TC_WORD_BYTES 32
+#define TC_MEM_BYTES (TC_WORDS * TC_WORD_BYTES)
+#define TC_LATENCY 128
+
+enum { MEM_PLAY, MEM_CAPT, REGION_REGS, REGION_NONE };
+enum { R_CTRL, R_LEN, R_SKIP, R_STATUS, R_ERR_X, R_ERR_Y, R_COUNT, R_CAPT, R_SLICE, R_N };
+enum { RESP_OKAY = 0, RESP_SLVERR = 2, RESP_DECERR = 3, RESP_OKAY_OR_SLVERR = 4 };
+
+/* The specification fixes the beat schedule relative to the first played
+   beat and the fall of RUNNING relative to the end or abort of a run, and
+   otherwise leaves the pipeline of the test chip open. The model takes every
+   write to act in its W cycle and allows these margins where the design may
+   add a register stage. */
+#define START_MAX 32  /* start write, or last beat of an earlier burst, to the first played beat */
+#define ABORT_TOL 4   /* abort write to the cycle the abort takes effect */
+#define EDGE_TOL 4    /* run start or end to a burst whose answer is then open */
+#define COUNT_LAG 8   /* output beat to the counters and the lock */
+#define RUN_TAIL 8    /* run end or abort to the fall of RUNNING */
+#define READ_AHEAD 6  /* read beats past their memory access: two-cycle read and four-entry R queue */
+
+#define MAX_BURSTS 64
+#define MAX_WBEATS 1024
+#define MAX_MSGS 64
+#define HIST_N 8192
+
+typedef struct {
+  uint32_t ctrl, len, skip, slice;
+  int running, done, aborted, refused, full, rot[2], swap;
+  uint64_t err[2], count, capt;
+} tc_regs;
+
+typedef struct {
+  long long cycle;
+  tc_regs r;
+  long alt; /* earliest entry whose compare and capture fields also stand */
+} tc_hist;
+
+typedef struct {
+  long long cycle;
+  uint32_t data[2];
+  int strb, last;
+} tc_wbeat;
+
+typedef struct {
+  int used, write, id, addr, len, size, burst, region, resp, amb;
+  int beats, worst_seen, busy;
+  long long accept, presented;
+  int before_start; /* accepted before the run start, to the playback memory */
+  int early;        /* the same, its last memory access not yet bounded */
+  int nbuf;
+  tc_wbeat *buf;
+} tc_burst;
+
+typedef struct {
+  uint32_t tdata[5];
+  int tuser, tlast;
+  long long release;
+} tc_out;
+
+typedef struct {
+  tc_out *v;
+  long head, count, cap;
+} tc_outq;
+
+typedef struct {
+  long long cycle;
+  uint32_t tdata[8];
+  int sof, last;
+} tc_probe;
+
+typedef struct {
+  int active;
+  long long start, t0, end, abort_at;
+  int gap, len, loops, capture, compare, win, shift, fmt;
+  long total, played, taken;
+  long long mem_free, early_free;
+  int wait_bursts, early_bursts;
+  long long fall, fall_open; /* RUNNING falls in a cycle from fall to fall_open, -1 before */
+
+  /* comparator */
+  int win_left;
+  long e[2][2][4];
+} tc_run;
+
+typedef struct {
+  void *eng;
+  uint8_t mem[2][TC_MEM_BYTES];
+  uint8_t known[2][TC_MEM_BYTES];
+  uint8_t alt[TC_MEM_BYTES]; /* capture bytes before a beat taken or not at an abort */
+  uint8_t alt_valid[TC_MEM_BYTES];
+
+  tc_regs r;
+  tc_hist *hist;
+  long hist_base, hist_count; /* entry i at hist[i % HIST_N] */
+  long abort_alt;             /* first entry of the open range after an abort, -1 for none */
+  tc_run run;
+  uint32_t eng_ctrl;
+
+  tc_burst bursts[MAX_BURSTS];
+  tc_wbeat wq[MAX_WBEATS];
+  int wq_head, wq_count;
+
+  tc_outq tb_q;  /* expected m_axis beats for the testbench */
+  tc_outq cap_q; /* the same beats waiting for their release cycle */
+
+  long long now;
+  char msgs[MAX_MSGS][256];
+  int msg_head, msg_count;
+  long errors;
+} tc_model;
+
+static tc_probe *probe_q;
+static long probe_head, probe_count, probe_cap;
+
+/* MESSAGES */
+static void tc_fail(tc_model *m, const char *fmt, ...) {
+  va_list ap;
+  m->errors++;
+  if (m->msg_count == MAX_MSGS) return;
+  char *dst = m->msgs[(m->msg_head + m->msg_count) % MAX_MSGS];
+  va_start(ap, fmt);
+  vsnprintf(dst, 256, fmt, ap);
+  va_end(ap);
+  m->msg_count++;
+}
+
+const char *bnq_tc_message(void *h) {
+  tc_model *m = h;
+  if (m->msg_count == 0) return "";
+  const char *s = m->msgs[m->msg_head];
+  m->msg_head = (m->msg_head + 1) % MAX_MSGS;
+  m->msg_count--;
+  return s;
+}
+
+/* OUTPUT QUEUES */
+static void outq_push(tc_outq *q, const tc_out *o) {
+  if (q->head + q->count == q->cap) {
+    if (q->head > 0) {
+      memmove(q->v, q->v + q->head, sizeof(tc_out) * (size_t)q->count);
+      q->head = 0;
+    }
+    if (q->count == q->cap) {
+      q->cap = q->cap ? 2 * q->cap : 256;
+      q->v = realloc(q->v, sizeof(tc_out) * (size_t)q->cap);
+    }
+  }
+  q->v[q->head + q->count++] = *o;
+}
+
+static void outq_drop_from(tc_outq *q, long long cycle) {
+  while (q->count > 0 && q->v[q->head + q->count - 1].release >= cycle) q->count--;
+}
+
+/* REGISTER HISTORY */
+static tc_hist *hist_at(tc_model *m, long i) { return &m->hist[i % HIST_N]; }
+
+static void hist_push(tc_model *m, long long cycle) {
+  long i = m->hist_base + m->hist_count;
+  if (m->hist_count > 0 && hist_at(m, i - 1)->cycle == cycle && m->abort_alt < 0) {
+    hist_at(m, i - 1)->r = m->r;
+    return;
+  }
+  if (m->hist_count == HIST_N) {
+    m->hist_base++;
+    m->hist_count--;
+  }
+  tc_hist *e = hist_at(m, i);
+  e->cycle = cycle;
+  e->r = m->r;
+  e->alt = m->abort_alt >= 0 ? m->abort_alt : i;
+  if (e->alt < m->hist_base) e->alt = m->hist_base;
+  m->hist_count++;
+}
+
+static uint32_t cnt32(uint64_t v) { return v > 0xFFFFFFFFull ? 0xFFFFFFFFu : (uint32_t)v; }
+
+/* Value of register n; run fields from a, compare and capture fields from c. */
+static uint32_t reg_value(const tc_regs *a, const tc_regs *c, int n) {
+  switch (n) {
+    case R_CTRL: return (a->ctrl & ~1u) | (uint32_t)a->running;
+    case R_LEN: return a->len;
+    case R_SKIP: return a->skip;
+    case R_STATUS:
+      return (uint32_t)a->running | ((uint32_t)a->done << 1) | ((uint32_t)a->aborted << 2) |
+             ((uint32_t)a->refused << 3) | ((uint32_t)c->full << 4) | ((uint32_t)c->rot[0] << 8) |
+             ((uint32_t)c->rot[1] << 10) | ((uint32_t)c->swap << 12);
+    case R_ERR_X: return cnt32(c->err[0]);
+    case R_ERR_Y: return cnt32(c->err[1]);
+    case R_COUNT: return cnt32(c->count);
+    case R_CAPT: return cnt32(c->capt);
+    case R_SLICE: return a->slice;
+    default: return 0;
+  }
+}
+
+/* Fields that follow the output beats may lag them by COUNT_LAG cycles. */
+static uint32_t lag_mask(int n) {
+  if (n == R_STATUS) return 0x1F10u;
+  if (n >= R_ERR_X && n <= R_CAPT) return 0xFFFFFFFFu;
+  return 0;
+}
+
+/* A read shows the register as it was in some cycle from its AR to its R handshake. */
+static int reg_check(tc_model *m, int n, long long from, long long to, uint32_t got, uint32_t *want) {
+  const tc_run *r = &m->run;
+  uint32_t lag = lag_mask(n);
+  int found_exact = 0, found_lag = 0;
+  *want = 0;
+  for (long i = m->hist_base + m->hist_count - 1; i >= m->hist_base; i--) {
+    tc_hist *e = hist_at(m, i);
+    long long until = i + 1 < m->hist_base + m->hist_count ? hist_at(m, i + 1)->cycle - 1 : to;
+    if (until < from - COUNT_LAG) break;
+    if (e->cycle > to) continue;
+    for (long j = e->alt; j <= i; j++) {
+      uint32_t v = reg_value(&e->r, &hist_at(m, j)->r, n);
+      if (e->cycle <= to && until >= from) {
+        if (j == i || e->alt != i) *want = v;
+        if (((v ^ got) & ~lag) == 0) found_exact = 1;
+        if (((v ^ got) & lag) == 0) found_lag = 1;
+
+        /* an abort may take effect up to ABORT_TOL cycles after its write */
+        if (r->fall >= 0 && r->fall_open > r->fall && e->cycle < r->fall_open && until >= r->fall &&
+            from < r->fall_open && to >= r->fall && !e->r.running) {
+          tc_regs before = e->r;
+          before.running = 1;
+          before.aborted = 0;
+          uint32_t w = reg_value(&before, &hist_at(m, j)->r, n);
+          if (((w ^ got) & ~lag) == 0) found_exact = 1;
+        }
+      } else if (((v ^ got) & lag) == 0) {
+        found_lag = 1;
+      }
+    }
+  }
+  return found_exact && found_lag;
+}
+
+/* ENGINE PASS-THROUGH */
+static int tready(tc_model *m) { return (m->eng_ctrl & 3u) == 1u; }
+
+static void run_abort(tc_model *m, long long cycle, const char *why);
+
+int bnq_tc_apb_write(void *h, long long cycle, int addr, int data) {
+  tc_model *m = h;
+  int err = bnq_model_apb_write(m->eng, cycle, addr, data);
+  if ((addr & 0xFFFC) == 0x004) {
+    uint32_t old = m->eng_ctrl;
+    m->eng_ctrl = (uint32_t)data & 3u;
+    if ((m->eng_ctrl & 2u) && !(old & 2u)) {
+      outq_drop_from(&m->tb_q, cycle + 1);
+      outq_drop_from(&m->cap_q, cycle + 1);
+    }
+    if (!tready(m) && m->run.active) run_abort(m, cycle, "s_axis_tready fell");
+  }
+  return err;
+}
+
+int bnq_tc_apb_read(void *h, long long cycle, int addr, int *data) {
+  tc_model *m = h;
+  return bnq_model_apb_read(m->eng, cycle, addr, data);
+}
+
+/* RESET */
+static void regs_reset(tc_model *m) { memset(&m->r, 0, sizeof(m->r)); }
+
+void bnq_tc_rst(void *h, long long cycle) {
+  tc_model *m = h;
+  if (cycle > m->now) m->now = cycle;
+  bnq_model_rst(m->eng, cycle);
+  m->eng_ctrl = 0;
+  regs_reset(m);
+  memset(&m->run, 0, sizeof(m->run));
+  m->abort_alt = -1;
+  hist_push(m, cycle);
+  for (int i = 0; i < MAX_BURSTS; i++) {
+    free(m->bursts[i].buf);
+    memset(&m->bursts[i], 0, sizeof(tc_burst));
+  }
+  m->wq_head = m->wq_count = 0;
+  outq_drop_from(&m->tb_q, cycle);
+  m->cap_q.head = m->cap_q.count = 0;
+  probe_head = probe_count = 0;
+}
+
+void *bnq_tc_new(void) {
+  tc_model *m = calloc(1, sizeof(*m));
+  m->eng = bnq_model_new();
+  m->hist = calloc(HIST_N, sizeof(tc_hist));
+  m->now = -1;
+  m->abort_alt = -1;
+  regs_reset(m);
+  hist_push(m, 0);
+  return m;
+}
+
+void bnq_tc_free(void *h) {
+  tc_model *m = h;
+  if (!m) return;
+  bnq_model_free(m->eng);
+  for (int i = 0; i < MAX_BURSTS; i++) free(m->bursts[i].buf);
+  free(m->tb_q.v);
+  free(m->cap_q.v);
+  free(m->hist);
+  free(m);
+}
+
+/* RUNS */
+static int rate_gap(int rate) { return rate == 2 ? 4 : rate == 1 ? 2 : 1; }
+
+static void run_start(tc_model *m, long long cycle, uint32_t ctrl) {
+  tc_run *r = &m->run;
+  memset(r, 0, sizeof(*r));
+  r->active = 1;
+  r->start = cycle;
+  r->t0 = -1;
+  r->end = -1;
+  r->abort_at = -1;
+  r->capture = (ctrl >> 1) & 1;
+  r->compare = (ctrl >> 2) & 1;
+  r->gap = rate_gap((ctrl >> 4) & 3);
+  r->loops = (ctrl >> 8) & 0xFF;
+  r->len = (int)m->r.len;
+  r->total = (long)r->len * r->loops;
+  r->win = (int)(m->r.skip >> 2);
+  r->shift = m->r.slice & 0xF;
+  r->fmt = (m->r.slice >> 4) & 3;
+  r->mem_free = cycle;
+  r->early_free = cycle;
+  r->fall = r->fall_open = -1;
+  for (int i = 0; i < MAX_BURSTS; i++) {
+    tc_burst *b = &m->bursts[i];
+    if (b->used && b->region == MEM_PLAY && b->resp == RESP_OKAY && !b->amb && b->beats <= b->len) {
+      b->before_start = 1;
+      r->wait_bursts++;
+
+      /* A read's last memory access may come up to READ_AHEAD beats ahead of its R handshake. */
+      if (b->write || b->beats + READ_AHEAD <= b->len) {
+        b->early = 1;
+        r->early_bursts++;
+      }
+    }
+  }
+  m->abort_alt = -1;
+  m->r.ctrl = ctrl & 0xFF36u;
+  m->r.running = 1;
+  m->r.done = m->r.aborted = m->r.refused = m->r.full = 0;
+  m->r.rot[0] = m->r.rot[1] = m->r.swap = 0;
+  m->r.err[0] = m->r.err[1] = m->r.count = m->r.capt = 0;
+  hist_push(m, cycle);
+}
+
+static void run_abort(tc_model *m, long long cycle, const char *why) {
+  tc_run *r = &m->run;
+  (void)why;
+  r->active = 0;
+  r->abort_at = cycle;
+  r->fall = cycle + RUN_TAIL;
+  r->fall_open = r->fall + ABORT_TOL;
+  m->abort_alt = m->hist_base + m->hist_count;
+  hist_push(m, cycle);
+  m->abort_alt = m->hist_base + m->hist_count - 1;
+}
+
+static void reg_write(tc_model *m, long long cycle, int n, uint32_t data, uint32_t bytes) {
+  uint32_t keep = 0;
+  for (int j = 0; j < 4; j++)
+    if (!((bytes >> j) & 1)) keep |= 0xFFu << (8 * j);
+  if (n == R_CTRL) {
+    uint32_t value = ((m->r.ctrl & keep) | (data & ~keep)) & 0xFF36u;
+    int run_written = bytes & 1;
+    int run_bit = data & 1;
+    if (m->r.running) {
+      if (run_written && !run_bit && m->run.active) run_abort(m, cycle, "RUN cleared");
+      return;
+    }
+    if (run_written && run_bit) {
+      int len = (int)m->r.len, loops = (value >> 8) & 0xFF, rate = (value >> 4) & 3;
+      int capture = (value >> 1) & 1, compare = (value >> 2) & 1;
+      int shift = m->r.slice & 0xF, fmt = (m->r.slice >> 4) & 3;
+      int slice_bad = compare && (shift < 1 || shift > 8 || fmt == 3);
+      if (len < 16 || len > 2048 || loops == 0 || rate == 3 || (capture && compare) || slice_bad || !tready(m)) {
+        m->r.ctrl = value;
+        m->r.refused = 1;
+        hist_push(m, cycle);
+        return;
+      }
+      run_start(m, cycle, value);
+      return;
+    }
+    m->r.ctrl = value;
+    hist_push(m, cycle);
+    return;
+  }
+  if (m->r.running) return;
+  uint32_t *reg = n == R_LEN ? &m->r.len : n == R_SKIP ? &m->r.skip : n == R_SLICE ? &m->r.slice : 0;
+  uint32_t mask = n == R_LEN ? 0xFFFu : n == R_SKIP ? 0xFFFFu : 0x3Fu;
+  if (!reg) return;
+  *reg = ((*reg & keep) | (data & ~keep)) & mask;
+  hist_push(m, cycle);
+}
+
+/* COMPARATOR */
+static int field10(const uint32_t *t, int bit) {
+  uint64_t w = t[bit >> 5];
+  if (bit >> 5 < 4) w |= (uint64_t)t[(bit >> 5) + 1] << 32;
+  int v = (int)((w >> (bit & 31)) & 0x3FF);
+  return v >= 512 ? v - 1024 : v;
+}
+
+static int levels(int fmt) { return fmt == 2 ? 8 : fmt == 1 ? 4 : 2; }
+
+static int tc_slice(int o, int shift, int fmt) {
+  int mm = levels(fmt) - 1;
+  int l = 2 * (o >> (shift + 1)) + 1;
+  return l < -mm ? -mm : l > mm ? mm : l;
+}
+
+/* decisions [sym][pol][I, Q] and reference levels [sym][pol][I, Q] */
+static void beat_decisions(const tc_run *r, const uint32_t *tdata, int d[4][2][2]) {
+  for (int i = 0; i < 4; i++)
+    for (int p = 0; p < 2; p++)
+      for (int c = 0; c < 2; c++) d[i][p][c] = tc_slice(field10(tdata, 40 * i + 10 * (2 * p + c)), r->shift, r->fmt);
+}
+
+static void beat_reference(tc_model *m, const tc_run *r, long b, int ref[4][2][2]) {
+  int mm = levels(r->fmt) - 1;
+  for (int p = 0; p < 2; p++)
+    for (int i = 0; i < 4; i++) {
+      int byte = m->mem[MEM_CAPT][TC_WORD_BYTES * b + 4 * p + i];
+      ref[i][p][0] = 2 * (byte & 7) - mm;
+      ref[i][p][1] = 2 * ((byte >> 3) & 7) - mm;
+    }
+}
+
+static int mismatch(const int d[2], const int ref[2], int rot) {
+  int i = d[0], q = d[1];
+  for (int k = 0; k < rot; k++) {
+    int t = -q;
+    q = i;
+    i = t;
+  }
+  return i != ref[0] || q != ref[1];
+}
+
+static void lock_choose(tc_model *m) {
+  tc_run *r = &m->run;
+  long best[2][2];
+  int arg[2][2];
+  for (int q = 0; q < 2; q++)
+    for (int p = 0; p < 2; p++) {
+      best[q][p] = r->e[q][p][0];
+      arg[q][p] = 0;
+      for (int k = 1; k < 4; k++)
+        if (r->e[q][p][k] < best[q][p]) {
+          best[q][p] = r->e[q][p][k];
+          arg[q][p] = k;
+        }
+    }
+  int swap = best[0][1] + best[1][0] < best[0][0] + best[1][1];
+  m->r.swap = swap;
+  m->r.rot[0] = arg[0][swap];
+  m->r.rot[1] = arg[1][!swap];
+}
+
+static void window_open(tc_run *r) {
+  r->win_left = r->win;
+  memset(r->e, 0, sizeof(r->e));
+}
+
+static void compare_beat(tc_model *m, long k, const tc_out *o) {
+  tc_run *r = &m->run;
+  long b = k % r->len;
+  int d[4][2][2], ref[4][2][2];
+  beat_decisions(r, o->tdata, d);
+  beat_reference(m, r, b, ref);
+  if (b == 0) {
+    if (r->win > 0) {
+      window_open(r);
+    } else {
+      r->win_left = 0;
+      m->r.swap = 0;
+      m->r.rot[0] = m->r.rot[1] = 0;
+    }
+  } else if (r->win_left == 0 && r->win > 0 && (o->tuser & 4)) {
+    window_open(r);
+  }
+  if (r->win_left > 0) {
+    for (int i = 0; i < 4; i++)
+      for (int q = 0; q < 2; q++)
+        for (int p = 0; p < 2; p++)
+          for (int rot = 0; rot < 4; rot++) r->e[q][p][rot] += mismatch(d[i][q], ref[i][p], rot);
+    r->win_left--;
+    if (r->win_left == 0) lock_choose(m);
+    else if (b == r->len - 1) r->win_left = 0;
+    return;
+  }
+  m->r.count += 4;
+  for (int i = 0; i < 4; i++)
+    for (int q = 0; q < 2; q++) m->r.err[q] += mismatch(d[i][q], ref[i][q ^ m->r.swap], m->r.rot[q]);
+}
+
+static void capture_beat(tc_model *m, long k, const tc_out *o, int maybe) {
+  if (k >= TC_WORDS) {
+    m->r.full = 1;
+    return;
+  }
+  uint8_t word[TC_WORD_BYTES];
+  memset(word, 0, sizeof(word));
+  for (int j = 0; j < 20; j++) word[j] = (uint8_t)(o->tdata[j / 4] >> (8 * (j % 4)));
+  word[20] = (uint8_t)((o->tuser & 0xF) | ((o->tlast & 1) << 4));
+  for (int j = 0; j < TC_WORD_BYTES; j++) {
+    long a = TC_WORD_BYTES * k + j;
+    if (maybe) {
+      m->alt[a] = m->mem[MEM_CAPT][a];
+      m->alt_valid[a] = m->known[MEM_CAPT][a] ? 1 : 2;
+    } else {
+      m->alt_valid[a] = 0;
+    }
+    m->mem[MEM_CAPT][a] = word[j];
+    m->known[MEM_CAPT][a] = 1;
+  }
+  m->r.capt++;
+}
+
+/* Output beat of a run, or of the stream ports: its played index or -1. */
+static long run_index(const tc_run *r, long long release) {
+  if (r->t0 < 0) return -1;
+  long long t = release - TC_LATENCY - r->t0;
+  if (t < 0 || t % r->gap) return -1;
+  long k = (long)(t / r->gap);
+  return k < r->played ? k : -1;
+}
+
+static void take_output(tc_model *m, const tc_out *o) {
+  tc_run *r = &m->run;
+  int open = r->active || (r->abort_at >= 0 && o->release < r->abort_at + ABORT_TOL);
+  if (!open || r->end >= 0) return;
+  long k = run_index(r, o->release);
+  if (k < 0) return;
+  if (k != r->taken) {
+    tc_fail(m, "output of played beat %ld came before that of beat %ld", k, r->taken);
+    r->taken = k;
+  }
+  int maybe = !r->active;
+  r->taken++;
+  if (r->capture) capture_beat(m, k, o, maybe);
+  if (r->compare) compare_beat(m, k, o);
+  hist_push(m, o->release);
+}
+
+/* PLAYBACK CHECKS */
+static void expected_beat(tc_model *m, long i, uint32_t *tdata, int *sof, int *last) {
+  const tc_run *r = &m->run;
+  long b = i % r->len;
+  for (int j = 0; j < 8; j++) {
+    const uint8_t *p = &m->mem[MEM_PLAY][TC_WORD_BYTES * b + 4 * j];
+    tdata[j] = p[0] | (uint32_t)p[1] << 8 | (uint32_t)p[2] << 16 | (uint32_t)p[3] << 24;
+  }
+  *sof = b == 0;
+  *last = i == r->total - 1;
+}
+
+static void played_beat(tc_model *m, const tc_probe *p) {
+  tc_run *r = &m->run;
+  int in_run = r->active ||
+               (r->abort_at >= 0 && p->cycle < r->abort_at + ABORT_TOL && r->played > 0 && r->played < r->total);
+  if (r->active && r->t0 < 0 && r->played == 0) {
+    if (r->early_bursts > 0 || p->cycle <= r->early_free)
+      tc_fail(m, "first played beat in cycle %lld, before the last memory access of a burst in flight (cycle %lld)",
+              p->cycle, r->early_free);
+    if (r->wait_bursts == 0 && p->cycle - r->start > START_MAX && p->cycle - r->mem_free > START_MAX)
+      tc_fail(m, "first played beat in cycle %lld, run started in cycle %lld", p->cycle, r->start);
+    r->t0 = p->cycle;
+  }
+  if (in_run && r->t0 >= 0) {
+    long i = r->played;
+    uint32_t want[8];
+    int sof, last;
+    if (i >= r->total) {
+      tc_fail(m, "beat in cycle %lld after the last played beat", p->cycle);
+    } else {
+      expected_beat(m, i, want, &sof, &last);
+      long long due = r->t0 + (long long)i * r->gap;
+      if (p->cycle != due) tc_fail(m, "played beat %ld in cycle %lld, due in cycle %lld", i, p->cycle, due);
+      if (memcmp(want, p->tdata, sizeof(want)))
+        tc_fail(m, "played beat %ld carries other data than playback word %ld", i, i % r->len);
+      if (sof != p->sof || last != p->last)
+        tc_fail(m, "played beat %ld: tuser %d tlast %d, expected %d %d", i, p->sof, p->last, sof, last);
+    }
+    r->played++;
+  } else if (r->abort_at >= 0 && p->cycle >= r->abort_at && p->cycle < r->abort_at + 64 && !r->active &&
+             r->played < r->total && r->t0 >= 0 && p->cycle == r->t0 + (long long)r->played * r->gap) {
+    tc_fail(m, "played beat %ld in cycle %lld, after the abort in cycle %lld", r->played, p->cycle, r->abort_at);
+  }
+  bnq_model_beat(m->eng, p->cycle, p->tdata, p->sof, p->last);
+}
+
+/* Probe on the engine input, called by the bound monitor. */
+void bnq_tc_probe_in(long long cycle, const svBitVecVal *tdata, int sof, int last) {
+  if (probe_head + probe_count == probe_cap) {
+    if (probe_head > 0) {
+      memmove(probe_q, probe_q + probe_head, sizeof(tc_probe) * (size_t)probe_count);
+      probe_head = 0;
+    }
+    if (probe_count == probe_cap) {
+      probe_cap = probe_cap ? 2 * probe_cap : 256;
+      probe_q = realloc(probe_q, sizeof(tc_probe) * (size_t)probe_cap);
+    }
+  }
+  tc_probe *p = &probe_q[probe_head + probe_count++];
+  p->cycle = cycle;
+  memcpy(p->tdata, tdata, sizeof(p->tdata));
+  p->sof = sof != 0;
+  p->last = last != 0;
+}
+
+/* TIME STEP */
+/* Takes the probed beats, moves the engine model to the cycle, and applies
+   every output beat released by then. */
+void bnq_tc_step(void *h, long long cycle) {
+  tc_model *m = h;
+  tc_run *r = &m->run;
+  if (cycle > m->now) m->now = cycle;
+  while (probe_count > 0 && probe_q[probe_head].cycle <= cycle) {
+    played_beat(m, &probe_q[probe_head]);
+    probe_head++;
+    probe_count--;
+  }
+  bnq_model_busy(m->eng, cycle);
+  tc_out o;
+  while (bnq_model_out(m->eng, o.tdata, &o.tuser, &o.tlast, &o.release)) {
+    outq_push(&m->tb_q, &o);
+    outq_push(&m->cap_q, &o);
+  }
+  while (m->cap_q.count > 0 && m->cap_q.v[m->cap_q.head].release <= cycle) {
+    take_output(m, &m->cap_q.v[m->cap_q.head]);
+    m->cap_q.head++;
+    m->cap_q.count--;
+  }
+
+  /* missing beats */
+  if (r->active && r->t0 < 0 && r->wait_bursts == 0 && cycle - r->start > START_MAX &&
+      cycle - r->mem_free > START_MAX) {
+    tc_fail(m, "no beat played by cycle %lld, run started in cycle %lld", cycle, r->start);
+    r->t0 = cycle;
+    r->active = 0;
+  }
+  if (r->active && r->t0 >= 0 && r->played < r->total && cycle > r->t0 + (long long)r->played * r->gap + 1) {
+    tc_fail(m, "played beat %ld due in cycle %lld never came", r->played, r->t0 + (long long)r->played * r->gap);
+    r->played++;
+  }
+  if (r->active && r->t0 >= 0 && r->played == r->total && r->fall < 0) {
+    long long due = r->t0 + (long long)(r->total - 1) * r->gap + TC_LATENCY;
+    r->fall = r->fall_open = due + RUN_TAIL;
+  }
+
+  /* end of the run */
+  if (m->r.running && r->fall >= 0 && cycle >= r->fall) {
+    if (r->active && r->taken < r->total)
+      tc_fail(m, "output beat %ld of the run never left (due in cycle %lld)", r->taken,
+              r->t0 + (long long)r->taken * r->gap + TC_LATENCY);
+    m->r.running = 0;
+    if (r->active) {
+      r->active = 0;
+      r->end = r->fall;
+      m->r.done = 1;
+    } else {
+      m->r.aborted = 1;
+    }
+    hist_push(m, r->fall);
+  }
+}
+
+int bnq_tc_out(void *h, svBitVecVal *tdata, int *tuser, int *tlast, long long *release_cycle) {
+  tc_model *m = h;
+  if (m->tb_q.count == 0) return 0;
+  tc_out *o = &m->tb_q.v[m->tb_q.head];
+  memcpy(tdata, o->tdata, sizeof(o->tdata));
+  *tuser = o->tuser;
+  *tlast = o->tlast;
+  *release_cycle = o->release;
+  m->tb_q.head++;
+  m->tb_q.count--;
+  return 1;
+}
+
+/* Run state for the testbench: 0 idle, 1 running, and the DONE cycle once it is known. */
+int bnq_tc_running(void *h, long long *done_cycle) {
+  tc_model *m = h;
+  const tc_run *r = &m->run;
+  *done_cycle = r->active && r->abort_at < 0 && r->fall >= 0 ? r->fall : r->end;
+  return r->active;
+}
+
+long long bnq_tc_played(void *h) { return ((tc_model *)h)->run.played; }
+
+long long bnq_tc_first_beat(void *h) { return ((tc_model *)h)->run.t0; }
+
+/* AXI */
+static int region_of(int addr) {
+  int r = (addr >> 16) & 0xF;
+  if (r == MEM_PLAY || r == MEM_CAPT) return r;
+  if (r == REGION_REGS && (addr & 0xFFFF) < 0x24) return REGION_REGS;
+  return REGION_NONE;
+}
+
+int bnq_tc_beat_addr(int addr, int len, int size, int burst, int beat) {
+  int bytes = 1 << size;
+  if (burst == 0) return addr;
+  if (burst == 2) {
+    int total = bytes * (len + 1);
+    int lower = addr / total * total;
+    return lower + (addr - lower + beat * bytes) % total;
+  }
+  return beat == 0 ? addr : (addr / bytes * bytes) + beat * bytes;
+}
+
+static int mem_in_use(tc_model *m, int region, long long cycle, int *amb) {
+  tc_run *r = &m->run;
+  int use = region == MEM_PLAY || (region == MEM_CAPT && (r->capture || r->compare));
+  *amb = 0;
+  if (!use || r->start == 0) return 0;
+  long long end = r->fall;
+  if (cycle >= r->start - EDGE_TOL && cycle <= r->start + EDGE_TOL) *amb = 1;
+  if (end >= 0 && cycle >= end - EDGE_TOL && cycle <= end + EDGE_TOL) *amb = 1;
+  return cycle >= r->start && (end < 0 || cycle < end);
+}
+
+static tc_burst *burst_new(tc_model *m) {
+  for (int i = 0; i < MAX_BURSTS; i++)
+    if (!m->bursts[i].used) {
+      tc_burst *b = &m->bursts[i];
+      free(b->buf);
+      memset(b, 0, sizeof(*b));
+      b->used = 1;
+      return b;
+    }
+  tc_fail(m, "more than %d bursts outstanding in the model", MAX_BURSTS);
+  return 0;
+}
+
+/* Checks a burst at its acceptance and returns the response every beat must carry. */
+static int burst_accept(tc_model *m, long long cycle, int write, int id, int addr, int len, int size, int burst) {
+  tc_burst *b = burst_new(m);
+  if (!b) return RESP_SLVERR;
+  b->write = write;
+  b->id = id;
+  b->addr = addr;
+  b->len = len;
+  b->size = size;
+  b->burst = burst;
+  b->accept = cycle;
+  b->worst_seen = 0;
+  int region = region_of(addr);
+  int unmapped = region == REGION_NONE;
+  if (size <= 3)
+    for (int k = 0; k <= len && !unmapped; k++)
+      if (region_of(bnq_tc_beat_addr(addr, len, size, burst, k)) != region) unmapped = 1;
+  int wrap_bad = burst == 2 && len != 1 && len != 3 && len != 7 && len != 15;
+  int cross = 0;
+  if (burst == 1 && size <= 3) {
+    int first = addr >> 12;
+    int lastb = bnq_tc_beat_addr(addr, len, size, burst, len);
+    cross = (lastb >> 12) != first;
+  }
+  b->region = region;
+  if (size > 3 || wrap_bad || cross || burst == 3)
+    b->resp = RESP_SLVERR;
+  else if (unmapped)
+    b->resp = RESP_DECERR;
+  else {
+    int amb = 0;
+    int busy = region != REGION_REGS && mem_in_use(m, region, cycle, &amb);
+    b->resp = busy ? RESP_SLVERR : RESP_OKAY;
+    b->busy = busy || amb;
+    b->amb = region != REGION_REGS && amb;
+  }
+  return b->amb ? RESP_OKAY_OR_SLVERR : b->resp;
+}
+
+static tc_burst *burst_find(tc_model *m, int write, int id, int need_beats) {
+  tc_burst *best = 0;
+  for (int i = 0; i < MAX_BURSTS; i++) {
+    tc_burst *b = &m->bursts[i];
+    if (!b->used || b->write != write) continue;
+    if (id >= 0 && b->id != id) continue;
+    if (need_beats && b->beats > b->len) continue;
+    if (!best || b->accept < best->accept || (b->accept == best->accept && b < best)) best = b;
+  }
+  return best;
+}
+
+/* The run may read the playback memory after the last data beat of every earlier burst. */
+static void burst_early_free(tc_model *m, tc_burst *b, long long cycle) {
+  if (b->early && m->run.early_bursts > 0) {
+    m->run.early_bursts--;
+    if (cycle > m->run.early_free) m->run.early_free = cycle;
+  }
+  b->early = 0;
+}
+
+static void burst_last_beat(tc_model *m, tc_burst *b, long long cycle) {
+  burst_early_free(m, b, cycle);
+  if (b->before_start && m->run.wait_bursts > 0) {
+    m->run.wait_bursts--;
+    if (cycle > m->run.mem_free) m->run.mem_free = cycle;
+  }
+  b->before_start = 0;
+}
+
+static void burst_retire(tc_model *m, tc_burst *b, long long cycle) {
+  burst_last_beat(m, b, cycle);
+  free(b->buf);
+  b->buf = 0;
+  b->used = 0;
+}
+
+static void mem_write(tc_model *m, int region, long long cycle, int addr, int size, const uint32_t *data, int strb) {
+  int lane = addr & ~7;
+  int lo = addr & 7, hi = (addr & ~((1 << size) - 1) & 7) + (1 << size);
+  for (int j = 0; j < 8; j++) {
+    if (!((strb >> j) & 1)) continue;
+    if (j < lo || j >= hi) tc_fail(m, "write strobe of lane %d outside the beat at 0x%05x size %d", j, addr, size);
+    uint8_t v = (uint8_t)(data[j / 4] >> (8 * (j % 4)));
+    if (region == REGION_REGS) continue;
+    long a = (lane & 0xFFFF) + j;
+    m->mem[region][a] = v;
+    m->known[region][a] = 1;
+    if (region == MEM_CAPT) m->alt_valid[a] = 0;
+  }
+  if (region == REGION_REGS) {
+    int off = lane & 0xFFF8;
+    /* The upper half first, so that a start sees a TC_LEN written in the same beat. */
+    for (int half = 1; half >= 0; half--) {
+      int bytes = (strb >> (4 * half)) & 0xF;
+      int n = (off >> 2) + half;
+      if (bytes && n < R_N) reg_write(m, cycle, n, data[half], (uint32_t)bytes);
+    }
+  }
+}
+
+static void wbeat_apply(tc_model *m, tc_burst *b, const tc_wbeat *w) {
+  int a = bnq_tc_beat_addr(b->addr, b->len, b->size, b->burst, b->beats);
+  int last = b->beats == b->len;
+  if (w->last != last) tc_fail(m, "testbench: wlast %d on beat %d of a %d-beat burst", w->last, b->beats, b->len + 1);
+  if (b->resp == RESP_OKAY && !b->amb) {
+    mem_write(m, b->region, w->cycle, a, b->size, w->data, w->strb);
+  } else if (b->amb) {
+    b->buf = realloc(b->buf, sizeof(tc_wbeat) * (size_t)(b->nbuf + 1));
+    b->buf[b->nbuf] = *w;
+    b->buf[b->nbuf].strb = w->strb | (a << 8);
+    b->nbuf++;
+  }
+  if (last) burst_last_beat(m, b, w->cycle);
+  b->beats++;
+}
+
+static void wq_drain(tc_model *m) {
+  while (m->wq_count > 0) {
+    tc_burst *b = burst_find(m, 1, -1, 1);
+    if (!b) return;
+    wbeat_apply(m, b, &m->wq[m->wq_head]);
+    m->wq_head = (m->wq_head + 1) % MAX_WBEATS;
+    m->wq_count--;
+  }
+}
+
+int bnq_tc_aw(void *h, long long cycle, int id, int addr, int len, int size, int burst) {
+  tc_model *m = h;
+  int resp = burst_accept(m, cycle, 1, id, addr, len, size, burst);
+  wq_drain(m);
+  return resp;
+}
+
+void bnq_tc_w(void *h, long long cycle, const svBitVecVal *data, int strb, int last) {
+  tc_model *m = h;
+  if (m->wq_count == MAX_WBEATS) {
+    tc_fail(m, "more than %d write beats ahead of their address", MAX_WBEATS);
+    return;
+  }
+  tc_wbeat *w = &m->wq[(m->wq_head + m->wq_count) % MAX_WBEATS];
+  w->cycle = cycle;
+  w->data[0] = data[0];
+  w->data[1] = data[1];
+  w->strb = strb & 0xFF;
+  w->last = last;
+  m->wq_count++;
+  wq_drain(m);
+}
+
+/* Checks a write response. Returns the expected response. */
+int bnq_tc_b(void *h, long long cycle, int id, int resp) {
+  tc_model *m = h;
+  tc_burst *b = burst_find(m, 1, id, 0);
+  if (!b) {
+    tc_fail(m, "bresp with id %d and no burst outstanding", id);
+    return -1;
+  }
+  if (b->beats <= b->len) tc_fail(m, "bresp for id %d before the last write beat", id);
+  int want = b->resp;
+  if (b->amb) {
+    if (resp != RESP_OKAY && resp != RESP_SLVERR)
+      tc_fail(m, "bresp %d for a burst at 0x%05x near a run edge, expected OKAY or SLVERR", resp, b->addr);
+    else if (resp == RESP_OKAY)
+      for (int i = 0; i < b->nbuf; i++) {
+        const tc_wbeat *w = &b->buf[i];
+        mem_write(m, b->region, w->cycle, w->strb >> 8, b->size, w->data, w->strb & 0xFF);
+      }
+    want = resp;
+  } else if (resp != want) {
+    tc_fail(m, "bresp %d for the burst at 0x%05x (len %d size %d burst %d, accepted in cycle %lld), expected %d", resp,
+            b->addr, b->len + 1, b->size, b->burst, b->accept, want);
+  }
+  burst_retire(m, b, cycle);
+  return want;
+}
+
+/* A register read may show its value from the cycle the address was first presented. */
+int bnq_tc_ar(void *h, long long cycle, long long presented, int id, int addr, int len, int size, int burst) {
+  tc_model *m = h;
+  int resp = burst_accept(m, cycle, 0, id, addr, len, size, burst);
+  tc_burst *b = 0;
+  for (int i = 0; i < MAX_BURSTS; i++)
+    if (m->bursts[i].used && !m->bursts[i].write && m->bursts[i].accept == cycle) b = &m->bursts[i];
+  if (b) b->presented = presented < cycle ? presented : cycle;
+  return resp;
+}
+
+/* Checks a read beat against the memories or the register history. Returns
+   -1 for a beat of no outstanding burst, 1 for a beat that failed a check. */
+int bnq_tc_r(void *h, long long cycle, int id, const svBitVecVal *data, int resp, int last) {
+  tc_model *m = h;
+  tc_burst *b = burst_find(m, 0, id, 1);
+  if (!b) {
+    tc_fail(m, "read beat with id %d and no burst outstanding", id);
+    return -1;
+  }
+  long before = m->errors;
+  int a = bnq_tc_beat_addr(b->addr, b->len, b->size, b->burst, b->beats);
+  int is_last = b->beats == b->len;
+  if (last != is_last)
+    tc_fail(m, "rlast %d on beat %d of a %d-beat read at 0x%05x", last, b->beats, b->len + 1, b->addr);
+  int want = b->resp;
+  if (b->amb) {
+    if (b->beats == 0) b->worst_seen = resp;
+    if ((resp != RESP_OKAY && resp != RESP_SLVERR) || resp != b->worst_seen)
+      tc_fail(m, "rresp %d on beat %d of a read at 0x%05x near a run edge", resp, b->beats, b->addr);
+    want = resp;
+  } else if (resp != want) {
+    tc_fail(m, "rresp %d on beat %d of the read at 0x%05x (len %d size %d burst %d), expected %d", resp, b->beats,
+            b->addr, b->len + 1, b->size, b->burst, want);
+  }
+  if (want == RESP_OKAY && b->region < REGION_REGS) {
+    int lane = (a & 0xFFF8);
+    for (int j = 0; j < 8; j++) {
+      long x = lane + j;
+      uint8_t got = (uint8_t)(data[j / 4] >> (8 * (j % 4)));
+      if (!m->known[b->region][x]) continue;
+      uint8_t exp = m->mem[b->region][x];
+      int ok = got == exp;
+      if (!ok && b->region == MEM_CAPT && m->alt_valid[x]) ok = m->alt_valid[x] == 2 || got == m->alt[x];
+      if (!ok) {
+        tc_fail(m, "read of %s byte 0x%04lx: 0x%02x, expected 0x%02x", b->region == MEM_PLAY ? "playback" : "capture",
+                x, got, exp);
+        break;
+      }
+    }
+  } else if (want == RESP_OKAY) {
+    int off = a & 0xFFF8;
+    for (int half = 0; half < 2; half++) {
+      int n = (off >> 2) + half;
+      uint32_t w, got = data[half];
+      if (n >= R_N) {
+        if (got != 0) tc_fail(m, "read of test-chip offset 0x%02x: 0x%08x, expected 0", 4 * n, got);
+        continue;
+      }
+      if (!reg_check(m, n, b->presented, cycle, got, &w))
+        tc_fail(m,
+                "read of test-chip register 0x%02x between cycles %lld and %lld: 0x%08x, expected 0x%08x "
+                "(run from %lld, first beat %lld, end %lld, abort %lld)",
+                4 * n, b->presented, cycle, got, w, m->run.start, m->run.t0, m->run.end, m->run.abort_at);
+    }
+  } else if (resp == RESP_DECERR || b->busy) {
+    if (data[0] != 0 || data[1] != 0)
+      tc_fail(m, "read beat with response %d at 0x%05x returned data 0x%08x%08x", resp, a, data[1], data[0]);
+  }
+  b->beats++;
+  if (b->beats + READ_AHEAD > b->len) burst_early_free(m, b, cycle);
+  if (b->beats > b->len) burst_retire(m, b, cycle);
+  return m->errors != before;
+}
+
+/* Every burst answered. */
+int bnq_tc_outstanding(void *h) {
+  tc_model *m = h;
+  int n = 0;
+  for (int i = 0; i < MAX_BURSTS; i++) n += m->bursts[i].used;
+  return n + m->wq_count;
+}
+
+/* Register state as the model holds it now, for test intent checks. */
+int bnq_tc_reg(void *h, int offset) {
+  tc_model *m = h;
+  return (int)reg_value(&m->r, &m->r, offset >> 2);
+}

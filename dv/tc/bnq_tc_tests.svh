@@ -1,0 +1,819 @@
+// HELPERS
+localparam int CprDefault = 32'h3F00_0731;
+localparam int CprShortWindow = 32'h3F00_0701;  // BPS window of 8 symbols
+localparam int SliceQpsk = 5;  // DEC_SHIFT 7 less OUTP.SHIFT 2
+
+chandle capture;
+
+task automatic engine_setup(input int rate, input int cpr, input int slip_thr);
+  int value;
+  apb_write(BNQ_REG_MODE, rate);
+  apb_write(BNQ_REG_EQ, 7 | (1 << 4) | (13 << 16) | (20 << 24));
+  apb_write(BNQ_REG_CPR, cpr);
+  apb_write(BNQ_REG_SLIP, slip_thr);
+  apb_write(BNQ_REG_COMMIT, 3);
+  apb_read(BNQ_REG_ERR, -1, value);
+  if (value != 0) fail($sformatf("engine ERR 0x%h after the commit", value));
+  apb_write(BNQ_REG_CTRL, 1 << BNQ_CTRL_ENABLE);
+endtask
+
+function automatic int ctrl_value(input bit run, input bit capture_on, input bit compare_on,
+                                  input int rate, input int loops);
+  return int'(run) | (int'(capture_on) << 1) | (int'(compare_on) << 2) | (rate << 4) | (loops << 8);
+endfunction
+
+function automatic int rate_gap(input int rate);
+  return rate == BNQ_RATE_1 ? 4 : rate == BNQ_RATE_2 ? 2 : 1;
+endfunction
+
+// A QPSK capture of the channel generator in the playback memory.
+task automatic load_capture(input int beats, input real snr_db, input int step_beat,
+                            input real step_turns, input real ramp_turns);
+  bit [255:0] words[$];
+  if (capture != null) bnq_tc_src_free(capture);
+  capture = bnq_tc_src_new(BNQ_FMT_QPSK, beats, snr_db, 0.0, 1.0e-5, 0, 48.0, $urandom, step_beat,
+                           step_turns, ramp_turns);
+  for (int b = 0; b < beats; b++) begin
+    bit [255:0] w;
+    bnq_tc_src_beat(capture, b, w);
+    words.push_back(w);
+  end
+  load_words(MemPlay, 0, words);
+endtask
+
+// Reference words from the transmitted symbols, turned and edited; the bytes
+// above the reference carry junk because the comparator ignores them.
+task automatic load_reference(input int beats, input int rot_x, input int rot_y, input int swap,
+                              input int flips_x, input int flips_y, input int first_counted);
+  bit [255:0] words[$];
+  for (int b = 0; b < beats; b++) begin
+    bit [255:0] w;
+    bnq_tc_src_ref(capture, b, w);
+    bnq_tc_ref_turn(w, BNQ_FMT_QPSK, rot_x, rot_y, swap);
+    w[255:64] = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+    words.push_back(w);
+  end
+  for (int i = 0; i < flips_x + flips_y; i++) begin
+    int b = first_counted + (i * 7) % (beats - first_counted);
+    int pol = i < flips_x ? 0 : 1;
+    bnq_tc_ref_flip(words[b], BNQ_FMT_QPSK, pol, i % 4);
+  end
+  load_words(MemCapt, 0, words);
+endtask
+
+// Polls TC_STATUS until the run is over, back to back from shortly before the
+// cycle the model ends it; the model checks every read.
+task automatic wait_run(input int limit);
+  int value;
+  longint start = cycle;
+  longint done_cycle;
+  int delay_max = axi_delay_max;
+  int ready_pct = rready_pct;
+  do begin
+    void'(bnq_tc_running(model, done_cycle));
+    if (done_cycle < 0 || cycle < done_cycle - 64) begin
+      repeat ($urandom_range(20, 60)) step();
+    end else begin
+      axi_delay_max = 0;
+      rready_pct = 100;
+    end
+    reg_read(BNQ_TC_REG_STATUS, value);
+    if (cycle - start > limit) begin
+      fail("the run never ended");
+      return;
+    end
+  end while (value[BNQ_TC_STATUS_RUNNING]);
+  axi_delay_max = delay_max;
+  rready_pct = ready_pct;
+  if (bnq_tc_running(model, done_cycle) != 0) fail("the model still runs after RUNNING fell");
+  $display("run over: RUNNING read low in the read answered in cycle %0d, the model ended it in %0d",
+           last_r_cycle, done_cycle);
+endtask
+
+task automatic start_run(input int len, input int loops, input int rate, input bit capture_on,
+                         input bit compare_on, input int skip, input int slice);
+  reg_write(BNQ_TC_REG_LEN, len);
+  reg_write(BNQ_TC_REG_SKIP, skip);
+  reg_write(BNQ_TC_REG_SLICE, slice);
+  reg_write(BNQ_TC_REG_CTRL, ctrl_value(1'b1, capture_on, compare_on, rate, loops));
+  if ((bnq_tc_reg(model, BNQ_TC_REG_STATUS) & 1) == 0)
+    fail("the model refused a start the test means to be legal");
+endtask
+
+// Reads every test-chip register; the model checks each one.
+task automatic read_all_regs();
+  int value;
+  for (int offset = 0; offset <= BNQ_TC_REG_SLICE; offset += 8) reg_read(offset, value);
+endtask
+
+task automatic expect_model(input int offset, input int want, input string what);
+  int got = bnq_tc_reg(model, offset);
+  if (got != want) fail($sformatf("%s: the model holds 0x%h, the test expects 0x%h", what, got, want));
+endtask
+
+// Drives junk on the stream ports that a run must ignore.
+bit junk_on;
+int junk_beats;
+always @(posedge clk) begin
+  #0.2;
+  if (junk_on) begin
+    s_axis_tvalid = $urandom_range(0, 1);
+    junk_beats += s_axis_tvalid;
+    s_axis_tdata  = {8{$urandom}};
+    s_axis_tuser  = $urandom_range(0, 1);
+    s_axis_tlast  = $urandom_range(0, 1);
+  end
+end
+
+task automatic stream_beats(input int beats, input int gap);
+  for (int b = 0; b < beats; b++) begin
+    bit [255:0] w;
+    if (b > 0 && gap > 1) begin
+      s_axis_tvalid = 1'b0;
+      repeat (gap - 1) step();
+    end
+    bnq_tc_src_beat(capture, b % 16, w);
+    s_axis_tvalid = 1'b1;
+    s_axis_tdata  = w;
+    s_axis_tuser  = b == 0;
+    s_axis_tlast  = b == beats - 1;
+    do @(negedge clk); while (!(rst_n === 1'b1 && s_axis_tready === 1'b1));
+    step();
+  end
+  s_axis_tvalid = 1'b0;
+  s_axis_tuser  = 1'b0;
+  s_axis_tlast  = 1'b0;
+endtask
+
+task automatic full_rate_axi();
+  axi_delay_max = 0;
+  bready_pct = 100;
+  rready_pct = 100;
+endtask
+
+task automatic random_axi();
+  axi_delay_max = 3;
+  bready_pct = 70;
+  rready_pct = 70;
+endtask
+
+// The AXI tests use the lower half of each memory to keep their run time down.
+localparam int AxiSpan = 32768;
+
+task automatic init_memories();
+  bit [255:0] words[$];
+  full_rate_axi();
+  for (int i = 0; i < AxiSpan / 32; i++) words.push_back({8{$urandom}});
+  load_words(MemPlay, 0, words);
+  words.delete();
+  for (int i = 0; i < AxiSpan / 32; i++) words.push_back({8{$urandom}});
+  load_words(MemCapt, 0, words);
+  random_axi();
+endtask
+
+// A random legal burst inside one memory.
+task automatic random_burst(input bit write, input int mem, input int lo, input int hi);
+  int burst = $urandom_range(0, 2);
+  int size = $urandom_range(0, 3);
+  int bytes = 1 << size;
+  int len;
+  int addr;
+  int base = mem == MemPlay ? PlayBase : CaptBase;
+  case (burst)
+    BNQ_AXI_FIXED: len = $urandom_range(0, 15);
+    BNQ_AXI_WRAP: len = (2 << $urandom_range(0, 3)) - 1;
+    default: len = $urandom_range(0, 3) == 0 ? 255 : $urandom_range(0, 63);
+  endcase
+  addr = $urandom_range(lo, hi - 1);
+  if (burst == BNQ_AXI_WRAP) addr = addr & ~(bytes - 1);
+  if (burst == BNQ_AXI_INCR) begin
+    int aligned = addr & ~(bytes - 1);
+    int room = (4096 - (aligned & 4095)) / bytes - 1;
+    if (aligned + (len + 1) * bytes > hi) len = (hi - aligned) / bytes - 1;
+    if (len > room) len = room;
+    if (len < 0) len = 0;
+  end
+  if (burst == BNQ_AXI_WRAP && ((addr | (bytes * (len + 1) - 1)) >= hi)) addr = lo & ~255;
+  if (write) queue_write($urandom_range(0, 14), base + addr, len, size, burst, 1'b1);
+  else queue_read($urandom_range(0, 14), base + addr, len, size, burst);
+endtask
+
+// AXI: EVERY BURST TYPE AGAINST THE MEMORY MODEL
+task automatic test_axi_bursts();
+  bit [63:0] data;
+  int resp;
+  init_memories();
+
+  // writes and reads at once, to different memories and then within one
+  for (int phase = 0; phase < 3; phase++) begin
+    for (int i = 0; i < 50; i++) begin
+      case (phase)
+        0: begin
+          random_burst(1'b1, MemPlay, 0, AxiSpan);
+          random_burst(1'b0, MemCapt, 0, AxiSpan);
+        end
+        1: begin
+          random_burst(1'b1, MemCapt, 0, AxiSpan);
+          random_burst(1'b0, MemPlay, 0, AxiSpan);
+        end
+        default: begin
+          random_burst(1'b1, MemPlay, 0, AxiSpan / 2);
+          random_burst(1'b0, MemPlay, AxiSpan / 2, AxiSpan);
+        end
+      endcase
+    end
+    axi_wait_idle();
+  end
+
+  // random writes over both memories, read back afterwards
+  for (int i = 0; i < 60; i++) random_burst(1'b1, $urandom_range(0, 1), 0, AxiSpan);
+  axi_wait_idle();
+  full_rate_axi();
+  read_words(MemPlay, 0, AxiSpan / 32);
+  read_words(MemCapt, 0, AxiSpan / 32);
+  $display("responses: B %0d/%0d/%0d/%0d R %0d/%0d/%0d/%0d", b_resp_count[0], b_resp_count[1],
+           b_resp_count[2], b_resp_count[3], r_resp_count[0], r_resp_count[1], r_resp_count[2],
+           r_resp_count[3]);
+  if (b_resp_count[2] + b_resp_count[3] + r_resp_count[2] + r_resp_count[3] != 0)
+    fail("an error response to a legal burst");
+  finish_test(0);
+endtask
+
+// AXI: A READ RIGHT BEHIND A WRITE OF THE SAME WORD
+task automatic test_axi_raw();
+  bit [63:0] data;
+  int resp;
+  bit [255:0] words[$];
+  full_rate_axi();
+  for (int i = 0; i < 64; i++) words.push_back({8{$urandom}});
+  load_words(MemPlay, 0, words);
+  load_words(MemCapt, 0, words);
+  for (int round = 0; round < 2; round++) begin
+    if (round == 1) random_axi();
+    for (int size = 0; size < 4; size++)
+    for (int gap = 0; gap < 6; gap++) begin
+      int addr = (gap & 1 ? CaptBase : PlayBase) + 8 * $urandom_range(0, 255);
+      int prev_b = blocking_b;
+      queue_write(BlockingId, addr + ($urandom_range(0, 7) & ~((1 << size) - 1)), 0, size,
+                  BNQ_AXI_INCR, 1'b1);
+      while (blocking_b == prev_b) step();
+      void'(blocking_bresp.pop_front());
+      repeat (gap) step();
+      axi_read64(addr, data, resp);
+    end
+  end
+  axi_wait_idle();
+  finish_test(0);
+endtask
+
+// AXI: ERROR RESPONSES
+task automatic expect_counts(input int b_err[4], input int r_err[4], input string what);
+  for (int i = 0; i < 4; i++)
+    if (b_resp_count[i] != b_err[i] || r_resp_count[i] != r_err[i])
+      fail($sformatf("%s: response %0d seen on %0d write bursts and %0d read beats, the test expects %0d and %0d",
+                     what, i, b_resp_count[i], r_resp_count[i], b_err[i], r_err[i]));
+endtask
+
+task automatic clear_counts();
+  for (int i = 0; i < 4; i++) begin
+    b_resp_count[i] = 0;
+    r_resp_count[i] = 0;
+  end
+endtask
+
+task automatic test_axi_errors();
+  int want_b[4];
+  int want_r[4];
+  int value;
+  bit [255:0] words[$];
+  full_rate_axi();
+  for (int i = 0; i < 256; i++) words.push_back({8{$urandom}});
+  load_words(MemPlay, 0, words);
+  load_words(MemCapt, 0, words);
+  random_axi();
+  clear_counts();
+
+  // unmapped: DECERR on every beat
+  queue_write(1, 20'h30000, 7, 3, BNQ_AXI_INCR, 1'b0);
+  queue_read(1, 20'h30000, 7, 3, BNQ_AXI_INCR);
+  queue_write(2, 20'hFFF00, 3, 2, BNQ_AXI_INCR, 1'b0);
+  queue_read(2, 20'hFFF00, 3, 2, BNQ_AXI_INCR);
+  queue_write(3, 20'h20028, 0, 2, BNQ_AXI_INCR, 1'b0);
+  queue_read(3, 20'h20100, 1, 3, BNQ_AXI_INCR);
+  axi_wait_idle();
+  want_b = '{0, 0, 0, 3};
+  want_r = '{0, 0, 0, 8 + 4 + 2};
+  expect_counts(want_b, want_r, "unmapped");
+  clear_counts();
+
+  // illegal WRAP lengths, 4 KiB crossing and sizes over 8 bytes: SLVERR on every beat
+  queue_write(4, PlayBase + 20'h100, 2, 3, BNQ_AXI_WRAP, 1'b0);
+  queue_read(4, PlayBase + 20'h100, 4, 3, BNQ_AXI_WRAP);
+  queue_write(5, PlayBase + 20'h0FF8, 1, 3, BNQ_AXI_INCR, 1'b0);
+  queue_read(5, CaptBase + 20'h1FF0, 3, 3, BNQ_AXI_INCR);
+  queue_write(6, PlayBase + 20'h200, 1, 4, BNQ_AXI_INCR, 1'b0);
+  queue_read(6, CaptBase + 20'h200, 2, 5, BNQ_AXI_INCR);
+  axi_wait_idle();
+  want_b = '{0, 0, 3, 0};
+  want_r = '{0, 0, 5 + 4 + 3, 0};
+  expect_counts(want_b, want_r, "illegal bursts");
+  clear_counts();
+
+  // nothing above changed a memory word
+  read_words(MemPlay, 0, 256);
+  read_words(MemCapt, 0, 256);
+
+  // writes to read-only registers get OKAY and change nothing
+  reg_write(BNQ_TC_REG_STATUS, -1);
+  reg_write(BNQ_TC_REG_ERR_X, -1);
+  reg_write(BNQ_TC_REG_COUNT, -1);
+  reg_write(BNQ_TC_REG_CAPT, -1);
+  read_all_regs();
+
+  // SLVERR during a run, with every beat answered and reads returning 0
+  engine_setup(BNQ_RATE_1, CprDefault, 16'h1C00);
+  start_run(256, 2, BNQ_RATE_1, 1'b1, 1'b0, 0, SliceQpsk);
+  repeat (20) step();
+  clear_counts();
+  for (int i = 0; i < 6; i++) begin
+    queue_write(7, PlayBase + 64 * i, 7, 3, BNQ_AXI_INCR, 1'b0);
+    queue_read(7, CaptBase + 64 * i, 7, 3, BNQ_AXI_INCR);
+    queue_write(8, CaptBase + 32 * i, 3, 3, BNQ_AXI_FIXED, 1'b0);
+    queue_read(8, PlayBase + 32 * i, 3, 3, BNQ_AXI_WRAP);
+  end
+  axi_wait_idle();
+  want_b = '{0, 0, 12, 0};
+  want_r = '{0, 0, 48 + 24, 0};
+  expect_counts(want_b, want_r, "during a run");
+  read_all_regs();
+  wait_run(20000);
+  read_words(MemPlay, 0, 256);
+  read_words(MemCapt, 0, 512);
+  read_all_regs();
+  finish_test(512);
+endtask
+
+// AXI: SUSTAINED RATE
+localparam int RateSlack = 16;
+
+task automatic test_axi_rate();
+  longint write_cycles;
+  longint read_cycles;
+  full_rate_axi();
+  for (int n = 1; n <= 4; n *= 4) begin
+    first_aw_cycle = -1;
+    for (int i = 0; i < n; i++)
+      queue_write(i, PlayBase + AxiSpan + 2048 * i, 255, 3, BNQ_AXI_INCR, 1'b0);
+    axi_wait_idle();
+    write_cycles = last_w_cycle - first_aw_cycle + 1;
+    first_ar_cycle = -1;
+    for (int i = 0; i < n; i++) queue_read(i, PlayBase + AxiSpan + 2048 * i, 255, 3, BNQ_AXI_INCR);
+    axi_wait_idle();
+    read_cycles = last_r_cycle - first_ar_cycle + 1;
+    $display("%0d INCR bursts of 256 full beats: write %0d cycles, read %0d cycles", n, write_cycles,
+             read_cycles);
+    if (write_cycles > 256 * n + RateSlack || read_cycles > 256 * n + RateSlack)
+      fail($sformatf("%0d bursts of 256 beats took %0d and %0d cycles, more than %0d", n, write_cycles,
+                     read_cycles, 256 * n + RateSlack));
+  end
+
+  // both channels at once, on different memories
+  first_aw_cycle = -1;
+  first_ar_cycle = -1;
+  for (int i = 0; i < 4; i++) begin
+    queue_write(i, CaptBase + AxiSpan + 2048 * i, 255, 3, BNQ_AXI_INCR, 1'b0);
+    queue_read(i, PlayBase + AxiSpan + 2048 * i, 255, 3, BNQ_AXI_INCR);
+  end
+  axi_wait_idle();
+  write_cycles = last_w_cycle - first_aw_cycle + 1;
+  read_cycles  = last_r_cycle - first_ar_cycle + 1;
+  $display("4 writes and 4 reads at once: write %0d cycles, read %0d cycles", write_cycles,
+           read_cycles);
+  if (write_cycles > 1024 + RateSlack || read_cycles > 1024 + RateSlack)
+    fail($sformatf("writes and reads at once took %0d and %0d cycles, more than %0d", write_cycles,
+                   read_cycles, 1024 + RateSlack));
+  read_words(MemCapt, AxiSpan / 32, 256);
+  finish_test(0);
+endtask
+
+// PLAYBACK AND CAPTURE
+task automatic test_play(input int rate);
+  int len = rate == BNQ_RATE_4 ? 1024 : 200;
+  int loops = 3;
+  int total = len * loops;
+  int value;
+  full_rate_axi();
+  load_capture(len, 20.0, -1, 0.0, 0.0);
+  random_axi();
+  engine_setup(rate, CprDefault, 16'h1C00);
+
+  // the stream ports work while no run is on
+  stream_beats(40, rate_gap(rate));
+  repeat (300) step();
+
+  // junk on the stream ports from the first played beat to the last
+  start_run(len, loops, rate, 1'b1, 1'b0, 0, SliceQpsk);
+  fork
+    begin
+      while (bnq_tc_first_beat(model) < 0) step();
+      junk_on = 1'b1;
+      while (bnq_tc_played(model) < total - 1) step();
+      junk_on = 1'b0;
+      step();
+      s_axis_tvalid = 1'b0;
+    end
+    wait_run(total * rate_gap(rate) + 2000);
+  join
+  $display("junk beats offered during the run: %0d", junk_beats);
+  if (junk_beats == 0) fail("no junk beat was offered during the run");
+  read_all_regs();
+  expect_model(BNQ_TC_REG_CAPT, total < BNQ_TC_WORDS ? total : BNQ_TC_WORDS, "TC_CAPT");
+  value = bnq_tc_reg(model, BNQ_TC_REG_STATUS);
+  if (value[BNQ_TC_STATUS_FULL] != (total > BNQ_TC_WORDS))
+    fail($sformatf("the model's FULL is %0d for %0d beats", value[BNQ_TC_STATUS_FULL], total));
+  full_rate_axi();
+  read_words(MemCapt, 0, total < BNQ_TC_WORDS ? total : BNQ_TC_WORDS);
+
+  // the stream ports again after the run
+  stream_beats(40, rate_gap(rate));
+  repeat (300) step();
+  finish_test(total + 80);
+endtask
+
+// COMPARE
+task automatic lock_of_model(output int rot_x, output int rot_y, output int swap);
+  int value = bnq_tc_reg(model, BNQ_TC_REG_STATUS);
+  rot_x = value[9:8];
+  rot_y = value[11:10];
+  swap  = value[12];
+endtask
+
+task automatic expect_errors(input int want_x, input int want_y, input int want_count);
+  int got_x = bnq_tc_reg(model, BNQ_TC_REG_ERR_X);
+  int got_y = bnq_tc_reg(model, BNQ_TC_REG_ERR_Y);
+  int count = bnq_tc_reg(model, BNQ_TC_REG_COUNT);
+  $display("compare: errors %0d %0d, count %0d, lock changes %0d, slip beats %0d", got_x, got_y,
+           count, lock_changes, slips_seen);
+  if (got_x != want_x || got_y != want_y || (want_count >= 0 && count != want_count))
+    fail($sformatf("the model counts %0d %0d errors of %0d, the test expects %0d %0d of %0d", got_x,
+                   got_y, count, want_x, want_y, want_count));
+endtask
+
+localparam int CmpLen = 256;
+localparam int CmpSkip = 256;  // a window of 64 beats
+
+task automatic test_cmp_clean();
+  int loops = 2;
+  int win = CmpSkip / 4;
+  int rx, ry, sw;
+  full_rate_axi();
+  load_capture(CmpLen, 20.0, -1, 0.0, 0.0);
+  engine_setup(BNQ_RATE_4, CprDefault, 16'h1C00);
+
+  // clean: no error after the window
+  load_reference(CmpLen, 0, 0, 0, 0, 0, win);
+  start_run(CmpLen, loops, BNQ_RATE_4, 1'b0, 1'b1, CmpSkip, SliceQpsk);
+  wait_run(20000);
+  read_all_regs();
+  expect_errors(0, 0, 4 * loops * (CmpLen - win));
+
+  // edited reference symbols are counted once per pass
+  load_reference(CmpLen, 0, 0, 0, 5, 3, win);
+  start_run(CmpLen, loops, BNQ_RATE_4, 1'b0, 1'b1, CmpSkip + 3, SliceQpsk);
+  wait_run(20000);
+  read_all_regs();
+  expect_errors(5 * loops, 3 * loops, 4 * loops * (CmpLen - win));
+
+  // no window: locked straight with rotation 0 on every pass
+  start_run(CmpLen, loops, BNQ_RATE_4, 1'b0, 1'b1, 3, SliceQpsk);
+  wait_run(20000);
+  read_all_regs();
+  lock_of_model(rx, ry, sw);
+  if (rx != 0 || ry != 0 || sw != 0) fail("the model did not lock straight without a window");
+  finish_test(3 * loops * CmpLen);
+endtask
+
+task automatic test_cmp_rot();
+  int base_x, base_y, base_swap;
+  full_rate_axi();
+  load_capture(128, 20.0, -1, 0.0, 0.0);
+  engine_setup(BNQ_RATE_2, CprDefault, 16'h1C00);
+  load_reference(128, 0, 0, 0, 0, 0, 16);
+  start_run(128, 1, BNQ_RATE_2, 1'b0, 1'b1, 64, SliceQpsk);
+  wait_run(20000);
+  lock_of_model(base_x, base_y, base_swap);
+  for (int c = 0; c < 8; c++) begin
+    int rot = c % 4;
+    int swap = c / 4;
+    int rx, ry, sw;
+    load_reference(128, rot, (rot + swap) % 4, swap, 0, 0, 16);
+    start_run(128, 1, BNQ_RATE_2, 1'b0, 1'b1, 64, SliceQpsk);
+    wait_run(20000);
+    read_all_regs();
+    lock_of_model(rx, ry, sw);
+    begin
+      // reference polarization p turned by r_p and moved to p ^ swap
+      int turn[2] = '{rot, (rot + swap) % 4};
+      int want_swap = base_swap ^ swap;
+      int want_x = (base_x + turn[0^base_swap]) % 4;
+      int want_y = (base_y + turn[1^base_swap]) % 4;
+      if (rx != want_x || ry != want_y || sw != want_swap)
+        fail($sformatf("case %0d: the model locks %0d %0d swap %0d, the test expects %0d %0d swap %0d",
+                       c, rx, ry, sw, want_x, want_y, want_swap));
+    end
+    expect_errors(0, 0, 4 * (128 - 16));
+  end
+  finish_test(9 * 128);
+endtask
+
+// a quarter turn of carrier phase over each pass, so each pass starts a quadrant on
+task automatic test_cmp_loop();
+  int loops = 4;
+  full_rate_axi();
+  load_capture(CmpLen, 20.0, -1, 0.0, 0.25);
+  engine_setup(BNQ_RATE_4, CprDefault, 16'h1C00);
+  load_reference(CmpLen, 0, 0, 0, 0, 0, 64);
+  lock_changes = 0;
+  start_run(CmpLen, loops, BNQ_RATE_4, 1'b0, 1'b1, CmpSkip, SliceQpsk);
+  wait_run(20000);
+  read_all_regs();
+  expect_errors(0, 0, 4 * loops * (CmpLen - 64));
+  if (lock_changes < loops - 1)
+    fail($sformatf("the lock changed %0d times over %0d passes", lock_changes, loops));
+  finish_test(loops * CmpLen);
+endtask
+
+// a carrier phase step mid-pass that the BPS unwraps a quadrant the wrong way
+task automatic test_cmp_slip();
+  int loops = 2;
+  full_rate_axi();
+  load_capture(CmpLen, 25.0, CmpLen / 2, 0.2, 0.0);
+  engine_setup(BNQ_RATE_4, CprShortWindow, 16'h0600);
+  load_reference(CmpLen, 0, 0, 0, 0, 0, 64);
+  lock_changes = 0;
+  slips_seen = 0;
+  start_run(CmpLen, loops, BNQ_RATE_4, 1'b0, 1'b1, CmpSkip, SliceQpsk);
+  wait_run(20000);
+  read_all_regs();
+  expect_errors(0, 0, -1);
+  if (slips_seen == 0) fail("no output beat carried SLIP");
+  if (lock_changes < 2) fail($sformatf("the lock changed only %0d times", lock_changes));
+  finish_test(loops * CmpLen);
+endtask
+
+// RESETS IN MID-RUN
+// An AXI read and an APB read presented in the first cycle after the reset ends.
+task automatic access_after_reset(input longint ended);
+  int value;
+  bit [63:0] data;
+  int resp;
+  int idle_max = apb_idle_max;
+  apb_idle_max = 0;
+  axi_delay_max = 0;
+  fork
+    axi_read64(RegBase + BNQ_TC_REG_LEN - 4, data, resp);
+    apb_read(BNQ_REG_ID, -1, value);
+  join
+  apb_idle_max = idle_max;
+  if (ar_hs_cycle - ended > 8)
+    fail($sformatf("AXI read taken in cycle %0d, the reset ended in %0d", ar_hs_cycle, ended));
+  if (apb_cycle - ended > 8)
+    fail($sformatf("APB read completed in cycle %0d, the reset ended in %0d", apb_cycle, ended));
+  random_axi();
+endtask
+
+localparam int RstLen = 512;
+
+task automatic reset_run_setup(input int rate);
+  full_rate_axi();
+  load_capture(RstLen, 20.0, -1, 0.0, 0.0);
+  load_reference(RstLen, 0, 0, 0, 0, 0, 16);
+  random_axi();
+  engine_setup(rate, CprDefault, 16'h1C00);
+endtask
+
+task automatic wait_played(input int beats);
+  longint first;
+  do step(); while (bnq_tc_first_beat(model) < 0);
+  first = bnq_tc_first_beat(model);
+  while (cycle < first + beats) step();
+endtask
+
+task automatic test_rst(input int kind);
+  longint ended;
+  int value;
+  late_slack = 20000;
+  reset_run_setup(BNQ_RATE_4);
+  for (int round = 0; round < 2; round++) begin
+    bit compare_on = round == 1;
+    if (compare_on) begin
+      full_rate_axi();
+      load_reference(RstLen, 0, 0, 0, 0, 0, 16);
+      random_axi();
+    end
+    allow_late = 1'b1;
+    start_run(RstLen, 2, BNQ_RATE_4, !compare_on, compare_on, 64, SliceQpsk);
+    wait_played(round == 0 ? 300 : 700);
+    $display("reset of kind %0d in cycle %0d", kind, cycle);
+    case (kind)
+      0: begin
+        // rst_n
+        rst_n = 1'b0;
+        repeat (5) step();
+        rst_n = 1'b1;
+        ended = cycle;
+        access_after_reset(ended);
+        read_all_regs();
+        engine_setup(BNQ_RATE_4, CprDefault, 16'h1C00);
+      end
+      1: begin
+        // datapath reset
+        apb_write(BNQ_REG_CTRL, (1 << BNQ_CTRL_ENABLE) | (1 << BNQ_CTRL_DP_RESET));
+        repeat (5) step();
+        apb_idle_max = 0;
+        apb_write(BNQ_REG_CTRL, 1 << BNQ_CTRL_ENABLE);
+        apb_idle_max = 3;
+        ended = apb_cycle;
+        access_after_reset(ended);
+      end
+      2: begin
+        // CTRL.ENABLE cleared
+        apb_write(BNQ_REG_CTRL, 0);
+        repeat (5) step();
+        apb_idle_max = 0;
+        apb_write(BNQ_REG_CTRL, 1 << BNQ_CTRL_ENABLE);
+        apb_idle_max = 3;
+        ended = apb_cycle;
+        access_after_reset(ended);
+      end
+      default: begin
+        // RUN cleared
+        reg_write(BNQ_TC_REG_CTRL, ctrl_value(1'b0, 1'b1, 1'b0, BNQ_RATE_4, 2));
+        ended = cycle;
+        access_after_reset(ended);
+      end
+    endcase
+    if (kind != 0) begin
+      int polls = 0;
+      full_rate_axi();
+      do begin
+        reg_read(BNQ_TC_REG_STATUS, value);
+        polls++;
+      end while (value[BNQ_TC_STATUS_RUNNING] && polls < 100);
+      $display("abort: RUNNING read low in the read answered in cycle %0d, %0d cycles after the reset ended",
+               last_r_cycle, last_r_cycle - ended);
+      value = bnq_tc_reg(model, BNQ_TC_REG_STATUS);
+      if (!value[BNQ_TC_STATUS_ABORTED]) fail("the model did not abort the run");
+      random_axi();
+    end
+    repeat (300) step();
+    read_all_regs();
+    if (!compare_on) read_words(MemCapt, 0, 40);
+    else read_words(MemPlay, 0, 40);
+  end
+
+  // a whole run afterwards, which ends the engine's stream and so lets the
+  // last beats of an aborted run leave, late
+  repeat (400) step();
+  load_reference(RstLen, 0, 0, 0, 0, 0, 16);
+  start_run(RstLen, 1, BNQ_RATE_4, 1'b0, 1'b1, 64, SliceQpsk);
+  wait_run(20000);
+  read_all_regs();
+  finish_test(RstLen);
+endtask
+
+// REGISTERS, STARTS AND REFUSALS
+task automatic expect_refused(input string what);
+  int value = bnq_tc_reg(model, BNQ_TC_REG_STATUS);
+  if (!value[BNQ_TC_STATUS_REFUSED] || value[BNQ_TC_STATUS_RUNNING])
+    fail($sformatf("%s: the model did not refuse the start", what));
+  read_all_regs();
+endtask
+
+task automatic test_regs();
+  int value;
+  read_all_regs();
+
+  // every register with random values and strobes
+  for (int i = 0; i < 40; i++) begin
+    int offset = 8 * $urandom_range(0, 4);
+    bit [7:0] strb = $urandom;
+    if (offset == 0) strb[0] = 1'b0;  // RUN stays unwritten here
+    reg_write_strb(offset, {$urandom, $urandom}, strb);
+    reg_read(offset, value);
+  end
+
+  // refusals
+  full_rate_axi();
+  load_capture(64, 20.0, -1, 0.0, 0.0);
+  random_axi();
+  reg_write(BNQ_TC_REG_SKIP, 0);
+  reg_write(BNQ_TC_REG_SLICE, SliceQpsk);
+  reg_write(BNQ_TC_REG_LEN, 64);
+  reg_write(BNQ_TC_REG_CTRL, ctrl_value(1'b1, 1'b1, 1'b0, BNQ_RATE_4, 1));
+  expect_refused("s_axis_tready low");
+  engine_setup(BNQ_RATE_4, CprDefault, 16'h1C00);
+  reg_write(BNQ_TC_REG_LEN, 15);
+  reg_write(BNQ_TC_REG_CTRL, ctrl_value(1'b1, 1'b1, 1'b0, BNQ_RATE_4, 1));
+  expect_refused("TC_LEN 15");
+  reg_write(BNQ_TC_REG_LEN, 2049);
+  reg_write(BNQ_TC_REG_CTRL, ctrl_value(1'b1, 1'b1, 1'b0, BNQ_RATE_4, 1));
+  expect_refused("TC_LEN 2049");
+  reg_write(BNQ_TC_REG_LEN, 64);
+  reg_write(BNQ_TC_REG_CTRL, ctrl_value(1'b1, 1'b1, 1'b0, BNQ_RATE_4, 0));
+  expect_refused("LOOPS 0");
+  reg_write(BNQ_TC_REG_CTRL, ctrl_value(1'b1, 1'b1, 1'b0, 3, 1));
+  expect_refused("RATE 3");
+  reg_write(BNQ_TC_REG_CTRL, ctrl_value(1'b1, 1'b1, 1'b1, BNQ_RATE_4, 1));
+  expect_refused("CAPTURE and COMPARE");
+
+  // compare with a slicing unit or format out of range
+  reg_write(BNQ_TC_REG_SLICE, 0);
+  reg_write(BNQ_TC_REG_CTRL, ctrl_value(1'b1, 1'b0, 1'b1, BNQ_RATE_2, 3));
+  expect_refused("TC_SLICE.SHIFT 0");
+  expect_model(BNQ_TC_REG_CTRL, ctrl_value(1'b0, 1'b0, 1'b1, BNQ_RATE_2, 3), "fields of a refused start");
+  reg_write(BNQ_TC_REG_SLICE, 9);
+  reg_write(BNQ_TC_REG_CTRL, ctrl_value(1'b1, 1'b0, 1'b1, BNQ_RATE_4, 1));
+  expect_refused("TC_SLICE.SHIFT 9");
+  reg_write(BNQ_TC_REG_SLICE, (3 << BNQ_TC_SLICE_FMT) | 4);
+  reg_write(BNQ_TC_REG_CTRL, ctrl_value(1'b1, 1'b0, 1'b1, BNQ_RATE_4, 1));
+  expect_refused("TC_SLICE.FMT 3");
+  reg_write(BNQ_TC_REG_SLICE, SliceQpsk);
+
+  // a start while a slow read of the playback memory is in flight waits for its last beat
+  rready_pct = 5;
+  queue_read(3, PlayBase, 255, 3, BNQ_AXI_INCR);
+  repeat (10) step();
+
+  // the start sees the TC_LEN of its own 64-bit write
+  reg_write(BNQ_TC_REG_LEN, 2049);
+  reg_write_strb(BNQ_TC_REG_CTRL, {32'd64, 32'(ctrl_value(1'b1, 1'b1, 1'b0, BNQ_RATE_4, 2))}, 8'hFF);
+  value = bnq_tc_reg(model, BNQ_TC_REG_STATUS);
+  if (!value[BNQ_TC_STATUS_RUNNING]) fail("the model refused the start");
+
+  // RUN clear without byte 0 neither aborts nor changes the run
+  reg_write_strb(BNQ_TC_REG_CTRL, {32'd64, 32'(ctrl_value(1'b0, 1'b0, 1'b1, BNQ_RATE_2, 5))}, 8'hFE);
+  value = bnq_tc_reg(model, BNQ_TC_REG_STATUS);
+  if (!value[BNQ_TC_STATUS_RUNNING]) fail("the model aborted on a write without byte 0");
+
+  // writes during the run keep the values; a write with RUN set changes nothing
+  reg_write(BNQ_TC_REG_LEN, 99);
+  reg_write(BNQ_TC_REG_SKIP, 12);
+  reg_write(BNQ_TC_REG_SLICE, 3);
+  reg_write(BNQ_TC_REG_CTRL, ctrl_value(1'b1, 1'b0, 1'b1, BNQ_RATE_2, 7));
+  read_all_regs();
+  axi_wait_idle();
+  random_axi();
+  wait_run(40000);
+  read_all_regs();
+  read_words(MemCapt, 0, 128);
+
+  // a refused start after a finished run keeps DONE
+  reg_write(BNQ_TC_REG_CTRL, ctrl_value(1'b1, 1'b1, 1'b0, 3, 1));
+  expect_refused("RATE 3 after a run");
+  finish_test(128);
+endtask
+
+// RANDOM INITIAL STATE
+task automatic test_random_start();
+  full_rate_axi();
+  load_capture(256, 20.0, -1, 0.0, 0.0);
+  load_reference(256, 0, 0, 0, 0, 0, 16);
+  random_axi();
+  read_all_regs();
+  engine_setup(BNQ_RATE_2, CprDefault, 16'h1C00);
+  start_run(256, 2, BNQ_RATE_2, 1'b1, 1'b0, 0, SliceQpsk);
+  wait_run(20000);
+  read_all_regs();
+  read_words(MemCapt, 0, 512);
+  start_run(256, 1, BNQ_RATE_2, 1'b0, 1'b1, 64, SliceQpsk);
+  wait_run(20000);
+  read_all_regs();
+  finish_test(768);
+endtask
+
+task automatic run_test();
+  case (test_name)
+    "axi_bursts": test_axi_bursts();
+    "axi_errors": test_axi_errors();
+    "axi_raw": test_axi_raw();
+    "axi_rate": test_axi_rate();
+    "play_m4": test_play(BNQ_RATE_4);
+    "play_m2": test_play(BNQ_RATE_2);
+    "play_m1": test_play(BNQ_RATE_1);
+    "cmp_clean": test_cmp_clean();
+    "cmp_rot": test_cmp_rot();
+    "cmp_loop": test_cmp_loop();
+    "cmp_slip": test_cmp_slip();
+    "rst_n": test_rst(0);
+    "rst_dp": test_rst(1);
+    "rst_enable": test_rst(2);
+    "rst_abort": test_rst(3);
+    "regs": test_regs();
+    "random_start": test_random_start();
+    default: begin
+      fail({"unknown test ", test_name});
+      finish_test(0);
+    end
+  endcase
+endtask

@@ -1,0 +1,66 @@
+TC_F := dv/tc/tb.f
+# Extra plusargs for a debug run, for example +AXI_TRACE.
+TC_PLUSARGS ?=
+TC_C := $(sort $(wildcard dv/model/bnq_model*.c)) dv/model/bnq_channel.c dv/tc/bnq_tc_source.c
+
+TOP_TESTS += tc_axi_bursts tc_axi_raw tc_axi_errors tc_axi_rate tc_play_m4 tc_play_m2 tc_play_m1 tc_cmp_clean \
+	tc_cmp_rot tc_cmp_loop tc_cmp_slip tc_rst_n tc_rst_dp tc_rst_enable tc_rst_abort tc_regs \
+	tc_random_start
+
+# AXI SLAVE
+tc_axi_bursts:
+	$(call sim_test,$@,$(TC_F),$(TC_C),bnq_tc_tb,101,+TEST=axi_bursts $(TC_PLUSARGS),)
+
+tc_axi_raw:
+	$(call sim_test,$@,$(TC_F),$(TC_C),bnq_tc_tb,104,+TEST=axi_raw $(TC_PLUSARGS),)
+
+tc_axi_errors:
+	$(call sim_test,$@,$(TC_F),$(TC_C),bnq_tc_tb,102,+TEST=axi_errors $(TC_PLUSARGS),)
+
+tc_axi_rate:
+	$(call sim_test,$@,$(TC_F),$(TC_C),bnq_tc_tb,103,+TEST=axi_rate $(TC_PLUSARGS),)
+
+# PLAYBACK AND CAPTURE
+tc_play_m4:
+	$(call sim_test,$@,$(TC_F),$(TC_C),bnq_tc_tb,111,+TEST=play_m4 $(TC_PLUSARGS),)
+
+tc_play_m2:
+	$(call sim_test,$@,$(TC_F),$(TC_C),bnq_tc_tb,112,+TEST=play_m2 $(TC_PLUSARGS),)
+
+tc_play_m1:
+	$(call sim_test,$@,$(TC_F),$(TC_C),bnq_tc_tb,113,+TEST=play_m1 $(TC_PLUSARGS),)
+
+# COMPARE
+tc_cmp_clean:
+	$(call sim_test,$@,$(TC_F),$(TC_C),bnq_tc_tb,121,+TEST=cmp_clean $(TC_PLUSARGS),)
+
+tc_cmp_rot:
+	$(call sim_test,$@,$(TC_F),$(TC_C),bnq_tc_tb,122,+TEST=cmp_rot $(TC_PLUSARGS),)
+
+tc_cmp_loop:
+	$(call sim_test,$@,$(TC_F),$(TC_C),bnq_tc_tb,123,+TEST=cmp_loop $(TC_PLUSARGS),)
+
+tc_cmp_slip:
+	$(call sim_test,$@,$(TC_F),$(TC_C),bnq_tc_tb,124,+TEST=cmp_slip $(TC_PLUSARGS),)
+
+# RESETS IN MID-RUN
+tc_rst_n:
+	$(call sim_test,$@,$(TC_F),$(TC_C),bnq_tc_tb,131,+TEST=rst_n $(TC_PLUSARGS),)
+
+tc_rst_dp:
+	$(call sim_test,$@,$(TC_F),$(TC_C),bnq_tc_tb,132,+TEST=rst_dp $(TC_PLUSARGS),)
+
+tc_rst_enable:
+	$(call sim_test,$@,$(TC_F),$(TC_C),bnq_tc_tb,133,+TEST=rst_enable $(TC_PLUSARGS),)
+
+tc_rst_abort:
+	$(call sim_test,$@,$(TC_F),$(TC_C),bnq_tc_tb,134,+TEST=rst_abort $(TC_PLUSARGS),)
+
+# REGISTERS, STARTS AND REFUSALS
+tc_regs:
+	$(call sim_test,$@,$(TC_F),$(TC_C),bnq_tc_tb,141,+TEST=regs $(TC_PLUSARGS),)
+
+# Every flop of the test chip starts from a random value.
+tc_random_start:
+	$(call sim_test,$@,$(TC_F),$(TC_C),bnq_tc_tb,151,+TEST=random_start $(TC_PLUSARGS),bnq_tc_top)
+
