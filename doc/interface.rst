@@ -205,6 +205,10 @@ of up to 29 slots that the windows carry after a change from mode 1 at full
 rate. ``bnq_cpr`` also releases the tail of a segment as soon as a slot of the
 next segment or a pad arrives, which shortens that backlog.
 
+A shorter BPS window only shortens the look-ahead of ``bnq_cpr``, which is
+N/(2S) slots for every multiple of 8 from 8 to 64 symbols (1 to 32 slots).
+Its delay is then 18 + N/(2S) cycles in mode 1, and L stays 128 cycles.
+
 
 Arithmetic conventions
 ----------------------
@@ -319,12 +323,25 @@ synchronizer is active, ``s_axis_tready`` is low and APB transfers wait with
 ``pready`` low. An APB access in the first cycle after ``rst_n`` rises waits
 until the synchronizer releases (two cycles) and then completes normally.
 
-``CTRL.DP_RESET`` is the datapath reset. While it is 1, every slot in flight,
-every window, every loop state, the input buffer and the release buffer are
-cleared, and ``s_axis_tready`` is low. From the cycle after the write that sets
-it, ``m_axis_tvalid`` stays low until new beats have come through, so beats
-whose release time is not yet reached are lost. Registers, counters, error
-bits, banks and the APB port keep working. When ``DP_RESET`` returns to 0:
+``CTRL.DP_RESET`` is the datapath reset. Take ``t`` as the cycle of the write
+that sets it. From cycle ``t+1``, ``s_axis_tready`` is low and
+``m_axis_tvalid`` stays low until new beats have come through, so beats whose
+release time is not yet reached are lost. The waiting input beat, and a beat
+whose cutting would start after cycle ``t``, are dropped. Every beat whose
+cutting started by cycle ``t`` is finished as if it had carried an honoured
+``tlast``. Its slots pass every unit, and their events are counted and set
+their error bits, although their output beats never leave. In cycles
+``t+257`` and ``t+258``, and after them for as long as ``DP_RESET`` is 1,
+every slot in flight, every window, every loop state, the input buffer and
+the release buffer are cleared. Registers, counters, error bits, banks and
+the APB port keep working throughout.
+
+We finish the accepted slots because the events of one slot are raised in
+several units over up to L cycles. A reset that cut them where they happened
+to be would leave counts that depend on internal timing, while finishing them
+costs only 2L cycles of a held input.
+
+When ``DP_RESET`` returns to 0:
 
 - the current epoch's settings stay in force; an epoch that had already landed
   is current in every unit;
@@ -336,7 +353,8 @@ bits, banks and the APB port keep working. When ``DP_RESET`` returns to 0:
   frame start once no epoch change or reload is in flight;
 - the next beat starts a new stream.
 
-The first beat after ``DP_RESET`` returns to 0 can arrive in the next cycle.
+The first beat after ``DP_RESET`` returns to 0 can arrive two cycles after the
+write that clears it, and no earlier than cycle ``t+259``.
 
 AGC
 ---
@@ -416,6 +434,23 @@ Switch to DD
   switch nor break a run. A slot uses DD only while its own settings set has
   ``DD.EN``, so an epoch without it returns to CMA or RDE while ``STATUS.DD``
   stays set. DD requires ``B >= 128``.
+
+Epoch after DD
+  When an epoch without ``DD.EN`` follows an epoch with it, the adaptation
+  leaves out the new epoch's blocks that start before its slot 128. Their
+  slots give no error and count no event, and these blocks make no update,
+  are not counted toward RDE and are tested neither for the switch nor for a
+  singularity. The adaptation of the epoch starts with the first block left
+  in (slot 128, or slot 256 for ``B = 256``), and a ``RESTART`` returns the
+  adaptation to CMA there. The taps still load at the epoch's first slot,
+  and the first update lands two blocks after the first block left in. An
+  epoch that ends before that block makes no update. The first data slot
+  after either reset has no epoch before it. The old epoch's slots are
+  adapted in full, including a block that ends among its last slots.
+
+  We leave these blocks out because the old epoch's last slots still wait for
+  their decisions when the new epoch begins, and the adaptation takes one slot
+  per clock in slot order, so the new epoch's first slots make way for them.
 
 Polarization singularity
   With ``SING.EN`` set, at each block end the unit computes
@@ -586,8 +621,9 @@ SNR is at least 10 dB for QPSK, 17 dB for 16QAM and 23 dB for 64QAM.
 A block counts the four symbols per polarization of every output beat. A new
 block starts with the first output beat after ``rst_n``, after a datapath
 reset, after a write of ``MON_CTRL``, and with the first output beat of a new
-epoch; the block in progress is then discarded. A stream end does not affect
-a block. At the end of a block ``MON_X``, ``MON_Y`` and ``MON_STATUS.SEQ``
+epoch; the block in progress is then discarded. A beat that leaves in the
+cycle of the ``MON_CTRL`` write still belongs to the block before the write.
+A stream end does not affect a block. At the end of a block ``MON_X``, ``MON_Y`` and ``MON_STATUS.SEQ``
 change together, within 8 cycles of the block's last output beat, and
 ``MON_STATUS.VALID`` is set. Each of ``MON_X`` and ``MON_Y`` holds a
 consistent pair. Software that needs both polarizations of one block reads
@@ -614,7 +650,11 @@ When every field has been stored, ``SNAP_WAIT`` falls and
 ``SNAP`` written while a snapshot is armed is ignored. A new ``SNAP`` clears
 ``SNAP_DONE``, and the fields keep their old values until the new snapshot is
 taken. ``rst_n`` clears the fields and both flags. The datapath reset disarms
-a waiting snapshot and keeps the fields and ``SNAP_DONE``.
+a waiting snapshot when it starts and keeps the fields and ``SNAP_DONE``. A
+``SNAP`` written while ``DP_RESET`` is 1, or in the write that sets it, arms a
+snapshot for the first beat after the datapath reset. Fields read while
+``SNAP_WAIT`` is set, or after a datapath reset that disarmed a snapshot, can
+hold a mix of old and new values.
 
 Registers
 ---------
@@ -644,6 +684,9 @@ Offset    Name          Access  Reset     Fields
 0x014     ``IRQ_EN``    RW      0         one enable per ``ERR`` bit
 0x018     ``LATENCY``   RO      128       L in cycles
 ========  ============  ======  ========  ============================================
+
+``STATUS.ACTIVE_BANK`` is the bank loaded in the MLP array, and reads 0 while
+``MLP_LOADED`` is 0.
 
 Shadow settings
 ~~~~~~~~~~~~~~~
@@ -703,7 +746,10 @@ Counters
 ~~~~~~~~
 
 Counters are 32 bits, read only, saturate at 2^32 - 1, and clear on
-``CTRL.CNT_CLEAR`` and ``rst_n`` only.
+``CTRL.CNT_CLEAR`` and ``rst_n`` only. Every event is counted once and in
+full, a few cycles after the unit raises it. No part of a count waits for a
+later cycle, so a ``CNT_CLEAR`` or a datapath reset never loses part of a
+count or carries it over.
 
 ========  ======================  ==============================================
 Offset    Name                    Counts
@@ -727,7 +773,7 @@ Monitor
 ========  ===============  ======  =====  ===================================================
 Offset    Name             Access  Reset  Fields
 ========  ===============  ======  =====  ===================================================
-0x180     ``MON_CTRL``     RW      0      [2:0] BLK, block of ``2^(10+BLK)`` symbols (0..6)
+0x180     ``MON_CTRL``     RW      0      [2:0] BLK, block of ``2^(10+BLK)`` symbols (0..7)
 0x184     ``MON_STATUS``   RO      0      [15:0] SEQ (blocks ended, wraps), [16] VALID,
                                           [17] SNAP_DONE, [18] SNAP_WAIT
 0x188     ``MON_X``        RO      0      [15:0] SNR (signed, 1/256 dB), [31:16] EVM
@@ -830,24 +876,31 @@ Reads return the whole 64-bit lane of the addressed word, whatever the size.
 Both memories are built of one-port macros of 256-bit words. A write of fewer
 than 32 bytes to a word is a read-modify-write. Consecutive beats of one burst
 into the same word are merged, so an INCR burst of full beats writes each word
-once and sustains one beat per clock. Register writes honour ``wstrb`` per
-byte.
+once and sustains one beat per clock. Writes honour ``wstrb`` per byte in the
+memories and in the registers. The last write beat of a burst is the one that
+``awlen`` gives, and ``wlast`` is not checked.
 
 ================================================================  ==============================================
 Case                                                              Response
 ================================================================  ==============================================
 Beat to a memory in use by a run (see below)                      ``SLVERR``, no effect, reads return 0
-Burst to an unmapped address                                      ``DECERR`` on every beat, no effect, reads 0
+Beat to an unmapped address                                       ``DECERR``, no effect, reads return 0
 WRAP with a length other than 2, 4, 8 or 16                       ``SLVERR`` on every beat, no effect
 Burst that crosses a 4 KiB boundary                               ``SLVERR`` on every beat, no effect
 Size over 8 bytes                                                 ``SLVERR`` on every beat, no effect
+Burst type 3 (reserved)                                           ``SLVERR`` on every beat, no effect
 Write to a read-only register                                     ``OKAY``, no effect
 Read and write beats that want one memory in the same cycle       The write beat goes first
 ================================================================  ==============================================
 
 The check against a run is made when the burst is accepted, and its answer
-holds for every beat of the burst. Every beat gets a response in all cases,
-and a write burst gets one ``bresp`` that is the worst of its beats. A beat's
+holds for every beat of the burst. A burst with one of the ``SLVERR`` cases
+gets ``SLVERR`` on every beat, or ``DECERR`` on every beat when its first
+address is unmapped. In all other bursts each beat's address is decoded on its
+own, so a burst that runs from ``TC_SLICE`` into the rest of the register
+region gets ``OKAY`` for the register beats and ``DECERR`` for the others.
+Every beat gets a response in all cases, and a write burst gets one ``bresp``
+that is the worst of its beats (``DECERR`` over ``SLVERR`` over ``OKAY``). A beat's
 read or read-modify-write of a word is complete before any other beat touches
 that word, so a read that follows a write to the same word in time returns the
 written data.
@@ -856,12 +909,18 @@ Runs
 ~~~~
 
 Writing ``TC_CTRL`` with RUN set starts a run when none is running. The start
-is refused, ``TC_STATUS.REFUSED`` is set and nothing else changes, when
-``TC_LEN`` is outside 16..2048, ``LOOPS`` is 0, ``RATE`` is 3, ``CAPTURE``
-and ``COMPARE`` are both set, or ``s_axis_tready`` is low. An accepted start
-clears ``REFUSED``, ``DONE``, ``ABORTED``, ``FULL`` and the counters, and
-sets ``RUNNING``. A burst accepted before the start still finishes normally,
-and the run waits for its last beat before the first memory read.
+is refused, ``TC_STATUS.REFUSED`` is set and no run starts, when
+``TC_LEN`` is outside 16..2048, ``LOOPS`` is 0, ``RATE`` is 3, ``CAPTURE`` and
+``COMPARE`` are both set, ``COMPARE`` is set with a ``TC_SLICE.SHIFT`` outside
+1..8 or a ``TC_SLICE.FMT`` of 3, or ``s_axis_tready`` is low. The checks see
+the values of the write itself, including a ``TC_LEN`` written in the same
+64-bit word, and the write stores ``CAPTURE``, ``COMPARE``, ``RATE`` and
+``LOOPS`` whether the start is accepted or refused. A write that leaves out
+byte 0 of ``TC_CTRL`` neither starts nor aborts a run. An accepted start
+clears ``REFUSED``, ``DONE``, ``ABORTED``, ``FULL``, ``ROT_X``, ``ROT_Y``,
+``SWAP`` and the counters, and sets ``RUNNING``. A burst accepted before the
+start still finishes normally, and the run's first memory read waits until
+that burst has made its last memory access.
 
 During a run the playback memory is in use, and the capture memory is in use
 when ``CAPTURE`` or ``COMPARE`` is set. ``TC_CTRL``, ``TC_LEN``, ``TC_SKIP``
@@ -879,16 +938,26 @@ engine's mode. A commit that changes the mode during a run is not followed.
 
 Capture and compare take the output beats from the one that leaves L cycles
 after the first played beat. Output beat ``k`` of the run is the output of
-played beat ``k``. The run ends with the output beat of the last played beat:
-``RUNNING`` falls and ``DONE`` is set in the next cycle.
+played beat ``k``. The run ends with the output beat of the last played beat,
+in the cycle it is due (L cycles after that beat was played), even when the
+engine dropped it. Each beat taken is stored and counted within 8 cycles, so
+``RUNNING`` falls and ``DONE`` is set 8 cycles after that cycle, and the
+memories stay in use until then.
 
-A run is aborted by a write with RUN clear, or when ``s_axis_tready`` falls
-(a datapath reset, ``CTRL.ENABLE`` cleared). Playback stops at once, capture
-and compare take no further beat, ``RUNNING`` falls and ``ABORTED`` is set.
-The counters keep their values. ``rst_n`` clears every register of the test
-chip and stops any run. The memories keep their contents through ``rst_n``.
-While ``rst_n`` or its synchronizer is active the AXI ready signals are low;
-an AXI burst in the first cycle after that completes normally.
+A run is aborted by a write with RUN clear, or when ``s_axis_tready`` falls (a
+datapath reset, ``CTRL.ENABLE`` cleared). Playback stops at once, and capture
+and compare take no beat from the cycle of the abort on. The beats taken
+before are stored and counted, and 8 cycles after the abort ``RUNNING`` falls
+and ``ABORTED`` is set. The counters then keep their values. The cycle of the
+abort is the one in which the write reaches the registers or the first one
+with ``s_axis_tready`` low. An abort other than by a datapath reset leaves the
+engine's stream open without ``tlast``, so the outputs of the last beats
+played can leave late and only once later input arrives (see `Latency and
+release`_). Software issues a datapath reset before the next run to discard
+them. ``rst_n`` clears every register of the test chip and stops any run. The
+memories keep their contents through ``rst_n``. While ``rst_n`` or its
+synchronizer is active the AXI ready signals are low; an AXI burst in the
+first cycle after that completes normally.
 
 Capture
 ~~~~~~~
@@ -905,6 +974,8 @@ the symbols of beat ``b`` of a pass in its bits ``[63:0]``, byte ``4p + i``
 for symbol ``i`` of polarization ``p`` (0 X, 1 Y), with the level index of I
 in ``[2:0]`` and of Q in ``[5:3]``. Level index ``m`` stands for level ``2m -
 (M-1)``, with ``M`` = 2, 4 or 8 for ``TC_SLICE.FMT`` QPSK, 16QAM and 64QAM.
+Bits ``[7:6]`` of each byte are ignored, and an index above ``M-1`` matches
+no decision.
 
 Each output component is sliced with ``A = 2^TC_SLICE.SHIFT`` to the level
 ``clamp(2 (o >>> (SHIFT+1)) + 1, -(M-1), M-1)``. Rotation ``r`` (0 to 3)
@@ -920,12 +991,14 @@ locks the assignment with the smaller of ``min_r e[0][0][r] + min_r
 e[1][1][r]`` (straight) and ``min_r e[0][1][r] + min_r e[1][0][r]``
 (swapped), straight on a tie, and for each output polarization the rotation
 that gives its minimum, the smallest ``r`` on a tie. ``TC_STATUS`` shows the
-lock. With ``TC_SKIP`` below 4 there is no window, and each pass is locked
+last lock chosen, from at most 8 cycles after the last beat of its window
+leaves. With ``TC_SKIP`` below 4 there is no window, and each pass is locked
 straight with rotation 0.
 
 Every beat outside a window is counted: ``TC_COUNT`` adds 4, and each
 mismatch under the lock adds 1 to ``TC_ERR_X`` or ``TC_ERR_Y`` by output
-polarization. A counted beat with ``tuser.SLIP`` opens a new window of
-``TC_SKIP / 4`` beats starting with itself, at whose end the lock is chosen
-again. A window still open at the end of a pass is dropped, and the next pass
+polarization. A beat outside a window with ``tuser.SLIP`` opens a new window
+of ``TC_SKIP / 4`` beats starting with itself, at whose end the lock is chosen
+again. That beat belongs to the window and is not counted, unless
+``TC_SKIP`` is below 4. A window still open at the end of a pass is dropped, and the next pass
 opens its own. A slip inside a window changes nothing.

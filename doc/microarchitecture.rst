@@ -14,7 +14,7 @@ agree.
                             │  v            v             │
                            bnq_adapt <──────┘          bnq_wmem (2 banks)
    APB ──> bnq_csr (shadow, pending, two settings sets) ──> every unit
-           bnq_mon (counters, estimates, snapshots)
+           bnq_mon (counters), bnq_mon_est (estimates), bnq_mon_snap (snapshots)
 
 Slot bus
 --------
@@ -38,6 +38,7 @@ Bit    Name         Meaning
 6      ``ESTART``   First data slot of an epoch, and the first data slot after
                     either reset
 7      ``SSTART``   First data slot of a stream
+8      ``SNAP``     First slot of the beat that takes the armed snapshot
 =====  ===========  ===========================================================
 
 Data layouts, with lanes past the mode's width zero:
@@ -123,23 +124,142 @@ Register side ports
   ``csr_wm_write``, ``csr_wm_addr`` (bit 11 bank, 10:5 word, 4:2 lane) and
   ``csr_wm_wdata``, answered by a one-cycle ``wm_ack`` with ``wm_rdata``. Lock
   checks are made in ``bnq_csr`` before the request;
-- counter and monitor reads to ``bnq_mon``: ``csr_mon_addr`` is the word index
-  from 0x100, and ``mon_rdata`` follows it combinationally.
+- counter and monitor accesses: ``csr_mon_addr`` is the word index from 0x100
+  and ``csr_tap_word`` the word index in the tap snapshot page. ``mon_rdata``
+  (``bnq_mon``), ``est_rdata`` (``bnq_mon_est``), ``snap_rdata`` and
+  ``snap_tap_rdata`` (``bnq_mon_snap``) follow them combinationally, and each
+  unit returns 0 for words it does not hold, so the register file ORs the
+  first three. ``csr_mon_write`` marks the completing write with
+  ``csr_mon_wdata``, and ``csr_snap`` is high in the cycle after a ``CTRL``
+  write with ``SNAP`` set.
+
+``bnq_csr`` is built of ``bnq_csr_apb`` (transfers, decode, read data, bank
+requests), ``bnq_csr_regs`` (control, shadow, shape, tap and error registers,
+the commit checks and the two settings sets) and ``bnq_csr_epoch`` (acceptance,
+pending and in-flight changes, bank locks).
 
 Units report clipped values per cycle on their ``*_sat_*`` ports (count of
 clipped real values that cycle, data slots only). ``bnq_mon`` adds them into
-the counters.
+the counters. Each port is as wide as the largest count of one cycle (120 tap
+clamps at a block end on ``adapt_sat_loop``, the hidden and output layers of
+the whole array on ``mlp_sat_hid`` and ``mlp_sat_out``), so no count is
+carried into a later cycle.
+
+Monitor
+-------
+
+``bnq_out`` gives, with each beat on ``m_axis``, its ``out_beat_epoch`` and
+``out_beat_estart`` (the beat holds an ``ESTART`` slot). ``bnq_mon_est`` takes
+the beat in the cycle it leaves, slices it with the constants of that epoch's
+set, and keeps a 40-bit block sum per polarization. The results of a block
+are in the registers 7 cycles after its last beat: slicing, squares, two
+adder stages, normalization, the ratio ``R`` and the SNR and EVM step.
+
+A snapshot follows its slot through the engine. ``bnq_mon_snap`` holds
+``mon_snap_arm`` while armed, and ``bnq_in`` pulses ``in_snap`` when an arriving
+beat takes the mark, which it keeps as the ``SNAP`` tag of the beat's first
+slot. Each unit raises a strobe when that slot passes the point where the
+interface specification defines a field: ``mimo_snap`` with ``mimo_taps_used`` (the masked taps of
+multiply stage 1), ``cpr_snap_nco`` with ``cpr_snap_theta`` and
+``cpr_snap_freq`` (NCO stage 1), and ``cpr_snap_unw`` with ``cpr_snap_u``
+(the unwrapping state before the slot updates it). ``SNAP_DONE`` is set at the
+edge that stores the last of the three.
 
 Resets
 ------
 
-``bnq_rst_sync`` releases ``rst_n``. ``bnq_csr``, ``bnq_wmem`` and ``bnq_mon``
-run on that reset. ``csr_dp_rst_n`` is a flop in ``bnq_csr``, low while the
-synchronized reset is low or ``CTRL.DP_RESET`` is 1, and resets every datapath
-unit. ``bnq_wmem`` also watches it to abandon a reload.
+``bnq_rst_sync`` releases ``rst_n``. ``bnq_csr``, ``bnq_wmem``, ``bnq_mon``,
+``bnq_mon_est`` and ``bnq_mon_snap`` run on that reset. ``bnq_mon_snap``
+watches ``csr_dp_rst_n`` to disarm a snapshot when the datapath reset starts.
+``csr_dp_rst_n`` is a flop in ``bnq_csr``, low while the
+synchronized reset is low or ``CTRL.DP_RESET`` is 1.
+
+``bnq_rst_drain`` turns it into the reset of the datapath units,
+``drain_dp_rst_n``. When ``csr_dp_rst_n`` falls it raises ``drain_hold`` at
+once and lets the datapath run for 256 more cycles, then holds
+``drain_dp_rst_n`` low for at least two cycles and until ``csr_dp_rst_n`` is
+high again. ``drain_hold`` stays high until that reset ends. Meanwhile
+``bnq_in`` takes no beat, drops the waiting beat and a beat whose first slot
+would leave the cutter in a hold cycle, and sends the drain pads of a
+``tlast`` once the cutter is free, and ``bnq_out`` releases no beat. The 256
+cycles cover L for the last beat plus the decision delay, update and
+singularity check of the adaptation. ``bnq_wmem`` watches ``drain_dp_rst_n``
+to abandon a reload. After ``rst_n`` there is nothing to drain, and the
+datapath leaves reset two cycles after ``csr_dp_rst_n`` rises.
 
 Latency budget
 --------------
 
 Every unit meets its share of the latency table in the interface
 specification (Rate modes and the slot stream, Latency table) in every mode.
+
+Test-chip build
+---------------
+
+``bnq_tc_top`` holds the engine ``bnq_top`` unchanged and the test-chip units,
+which run on their own ``bnq_rst_sync``:
+
+- ``bnq_tc_axi``, the AXI4 slave. Two ``bnq_tc_axi_addr`` hold one waiting and
+  one active burst per address channel, make the burst checks and generate the
+  beat addresses. ``bnq_tc_axi_wr`` merges write beats and answers on B, and
+  ``bnq_tc_axi_rd`` reads beats and queues them for R;
+- ``bnq_tc_ctrl``, the registers and the run control;
+- ``bnq_tc_play``, the playback memory and sequencer;
+- ``bnq_tc_cap``, the capture memory and writer, with the comparator
+  ``bnq_tc_cmp``.
+
+The engine's input comes from ``bnq_tc_play`` while ``tc_play_busy`` is high,
+and from the ``s_axis`` ports otherwise.
+
+Memory ports
+~~~~~~~~~~~~
+
+Each memory has one port from ``bnq_tc_axi`` to its owner, which connects it
+to the RAM whenever no run uses the memory.
+
+==================  =====  ======================================================
+Signal              Width  Timing
+==================  =====  ======================================================
+``tc_<m>_ce``       1      Access this cycle
+``tc_<m>_we``       1      Write this cycle, else read
+``tc_<m>_addr``     11     256-bit word address
+``tc_<m>_wdata``    256    Word to write
+``tc_<m>_rdata``    256    Word read, valid exactly 2 cycles after a read cycle
+                           (macro cycle, then the register after the row select)
+==================  =====  ======================================================
+
+The slave drives the port in the cycle of the access, from its own flops
+through the arbitration, and the owner adds no register in front of the RAM.
+The write side always wins the port, and the read side uses a cycle it leaves
+free.
+``tc_<m>_busy`` from ``bnq_tc_ctrl`` is sampled when a burst is accepted.
+``tc_<m>_idle`` is low while an accepted burst to the memory is unfinished,
+including an address handshake in the same cycle, so a run starts its first
+access only after the last burst accepted before the start.
+
+Write merging
+~~~~~~~~~~~~~
+
+A write beat is registered once, then enters a 256-bit word buffer with a byte
+mask. The beats of a burst that fall in one word, one after another, share the
+buffer. The buffer is written when the burst leaves the word. The old word is
+read when the first beat enters, unless the run of beats covers the word by
+address (full beats from lane 0 with at least four beats left), and it is read
+at the end when the strobes left a gap. The old word fills the bytes that no
+beat wrote, and the write waits for it, so an INCR burst of full aligned beats
+needs no read and moves one beat per clock. A run that needs the old word costs
+about three cycles.
+
+A read beat to a word with beats not yet written waits. If the write burst is
+stalled inside that word, the buffer is written early, so a master that waits
+for read data before it sends more write data cannot lock the slave. A read
+beat to the register region waits while a register write is pending. The B
+response is queued when the last beat has entered the buffer.
+
+Reads
+~~~~~
+
+Every read beat reads its word, so a read always sees the latest write. Beats
+wait two cycles for the word, take their lane and go into a four-entry queue
+that drives R. A beat is issued only when the queue has room for it and for the
+beats in flight, which sustains one beat per clock with ``rready`` high.
