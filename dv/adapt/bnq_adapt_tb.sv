@@ -69,7 +69,7 @@ module bnq_adapt_tb;
   logic [BNQ_TAG_W-1:0] cpr_fb_tag;
   logic [BNQ_FB_W-1:0] cpr_fb_ref;
   logic [BNQ_SAT_CNT_W-1:0] adapt_sat_err;
-  logic [BNQ_SAT_CNT_W-1:0] adapt_sat_loop;
+  logic [BNQ_LOOP_CNT_W-1:0] adapt_sat_loop;
 
   bnq_mimo u_mimo (
       .clk          (clk),

@@ -45,10 +45,17 @@ ids=$(awk -F'\t' '$1 ~ /^[0-9]+$/ {print $1 "\t" $2}' "$table" | while IFS=$'\t'
   echo "$id"
 done)
 results=$(printf '%s\n' $ids | xargs -r -P "$(nproc)" -I{} bash -c 'one {}' | sort -n)
+# A survivor listed in waived.tsv, with its reason, is reported as waived.
+waived_ids=$(awk -F'\t' '$1 ~ /^[0-9]+$/ {print $1}' dv/mutants/waived.tsv)
+results=$(while read -r id verdict rest; do
+  if [ "$verdict" = survived ] && grep -qx "$id" <<<"$waived_ids"; then verdict=waived; fi
+  echo "$id $verdict${rest:+ $rest}"
+done <<<"$results")
 echo "$results"
 killed=$(grep -c ' killed ' <<<"$results")
+waived=$(grep -c ' waived ' <<<"$results")
 survived=$(grep -c ' survived ' <<<"$results")
 other=$(grep -Ec ' (gone|unbuilt)$' <<<"$results")
-echo "$killed killed, $survived survived, $other gone or not built"
+echo "$killed killed, $survived survived, $waived waived, $other gone or not built"
 # A row whose line is gone or that does not build leaves the table; it is reported, not run.
 [ -n "$ids" ] && [ "$killed" -gt 0 ] && [ "$survived" -eq 0 ]

@@ -668,6 +668,23 @@ module bnq_tc_axi_tb;
           "concurrent 256-beat bursts took %0d write and %0d read cycles", last - first + 1,
           read_last - read_first + 1));
     settle();
+
+    // Narrow beats, so every word is a read-modify-write
+    b.id = 4'h5;
+    b.addr = 'h00800;
+    b.size = 2;
+    send_write(b);
+    taken = 0;
+    while (taken < 256) begin
+      @(posedge clk);
+      if (s_axi_wvalid && s_axi_wready) begin
+        if (taken == 0) first = cycle;
+        taken++;
+      end
+    end
+    $display("narrow write: 256 beats in %0d cycles", cycle - first + 1);
+    check(cycle - first <= 256 + 8, $sformatf("256 narrow write beats took %0d cycles", cycle - first + 1));
+    settle();
     hit("throughput");
   endtask
 

@@ -455,6 +455,12 @@ module bnq_tcunit_tb;
       out_user[beat.k] = beat.user;
       out_last[beat.k] = beat.last;
       emitted = beat.k + 1;
+    end else if (played > 0 && cyc + 1 < play_cycle[0] + Latency && $urandom_range(7, 0) == 0) begin
+      // A beat of an earlier stream still leaving; the run must neither store nor count it.
+      m_axis_tvalid <= 1'b1;
+      m_axis_tdata  <= {5{$urandom}};
+      m_axis_tuser  <= 4'($urandom);
+      m_axis_tlast  <= 1'b0;
     end
   end
 
