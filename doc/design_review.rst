@@ -34,7 +34,8 @@ Findings of the first review
      - The tile mapping is kept and the cost rule is stated as a deviation in
        the specification and the README. A MAC-exact mapping needs a select of
        about 132 inputs in front of each MAC.
-     - ``tb_budget`` in each mode, ``csr_seed1``
+     - ``tb_budget`` in each mode, ``tb_corner_budget`` (one, two and three
+       hidden layers at and over the budget in each mode), ``csr_seed1``
    * - A commit with a swap lands, a second commit is accepted one clock later
        and lands eight clocks later, before the first boundary has reached the
        output. Old-epoch symbols get new settings and a half-loaded array.
@@ -55,27 +56,32 @@ Findings of the first review
      - high
      - After ``rst_n`` no bank is loaded and the MLP is disabled. After a
        datapath reset the active bank is reloaded under the K window.
-     - ``tb_resets``, ``mlp_seed1``
+     - ``tb_resets``, ``tb_corner_dp_reset`` (a datapath reset during a
+       weight load and during a K window), ``mlp_seed1``
    * - Mode 1 to mode 4 at a frame start: the last mode-1 beat holds the cutter
        for four clocks, the third new beat overruns and a 3-cycle backlog stays.
      - medium
      - The first beat of a faster mode must come 4/S_old clocks after the last
        old beat. An earlier beat can overrun as specified.
-     - ``tb_commit`` (legal spacing, and one clock early)
+     - ``tb_commit`` (legal spacing, and one clock early), ``tb_corner_modes``
+       (all six rate changes with a bank swap)
    * - 16QAM at a linewidth-symbol-period product of 1e-4 leaves +-pi/4 about
        every 1,000 symbols, and a slip flag on every quadrant correction would
        give about 65 false slips per 65,536 symbols.
      - medium
      - Unwrapping is silent. A slip is flagged only when a step between
        consecutive estimates reaches the programmable threshold near pi/4.
-     - ``cpr_slips``, ``acc_snr``
+     - ``cpr_slips``, ``acc_snr``, ``tb_corner_slip_m4``, ``tb_corner_slip_m2``
+       and ``tb_corner_slip_m1`` (pi/2 steps on a beat boundary)
    * - Test-chip compare: blind recovery locks each polarization in any
        quadrant and CMA may swap X and Y, so a working engine reports an error
        rate near 1.
      - medium
      - The comparator scores every quadrant rotation and both polarization
-       assignments during the skip and locks the best.
-     - Not yet covered: the test-chip build is not built.
+       assignments during the skip and locks the best, for each polarization
+       on its own.
+     - ``tc_cmp_rot`` (each of the eight rotation and assignment cases at the
+       test-chip top), ``tc_cmp_clean``, ``tcunit_seed1``
    * - A 32-bit accumulator plus a 32-bit bias wraps: 0x7FFFFFFF + 16,384.
      - medium
      - Bias is 24 bits. The worst sum is 36 x 16,384 + 2^23, well inside
@@ -116,10 +122,10 @@ Cases from the second review
      - ``inout_rate1_overrun``, ``inout_landing``, ``tb_review_replace``
    * - Looped test-chip playback changes quadrant between passes without a
        slip flag, and the comparator keeps its old rotation.
-     - not built yet
+     - fixed
      - The comparator resolves the rotation and polarization assignment again
-       during the skip of every pass. This rule is in the specification.
-     - Not yet covered: the test-chip build is not built.
+       during the skip of every pass, and again after a slip flag.
+     - ``tc_cmp_loop`` (a quadrant change between passes), ``tc_cmp_slip``
    * - Padding after ``tlast`` was undefined when the next stream follows in the
        next cycle: zero slots would add delay, and masking alone was not
        specified.
