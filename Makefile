@@ -16,7 +16,8 @@ TEST_TIMEOUT ?= 900
 include tools/tools.mk
 include dv/tests.mk
 
-ALL_TESTS := $(UNIT_TESTS) $(TOP_TESTS)
+# The Verilator build is the longest single step, so it starts first.
+ALL_TESTS := tb_verilator $(filter-out tb_verilator,$(UNIT_TESTS) $(TOP_TESTS))
 
 .PHONY: all lint elab test synth $(ALL_TESTS)
 
