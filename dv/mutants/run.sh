@@ -26,8 +26,8 @@ indent = lines[line - 1][: len(lines[line - 1]) - len(lines[line - 1].lstrip())]
 lines[line - 1] = indent + new
 open(path, "w").write("\n".join(lines))
 PY
-  if ! (cd "$copy" && verilator --lint-only -Wno-fatal -Wno-lint -Wno-style -Irtl/include \
-        -f rtl/bnq_macros.f -f rtl/bnq_tc.f --top-module bnq_tc_top >build.log 2>&1); then
+  # The build check only needs the compile errors, so it uses slang, which takes seconds.
+  if ! (cd "$copy" && slang --top bnq_tc_top -f rtl/bnq_macros.f -f rtl/bnq_tc.f >build.log 2>&1); then
     echo "$id unbuilt"; return
   fi
   if make -C "$copy" --no-print-directory "$test" TEST_DIR=build/test >"$copy/run.log" 2>&1; then
