@@ -48,10 +48,16 @@ Port               Dir    Width  Description
 ``pready``         out    1      APB ready; low inserts wait states
 ``pslverr``        out    1      APB error, valid with ``pready``
 ``irq``            out    1      Level interrupt, ``ERR & IRQ_EN`` not zero
+``mode_rate``      out    2      ``MODE.RATE`` of the epoch in force, see below
 =================  =====  =====  ====================================================
 
 An input transfer happens in a cycle with ``s_axis_tvalid`` and
 ``s_axis_tready`` high. This cycle is the beat's arrival cycle.
+
+``mode_rate`` lets a source pace itself by the mode. It shows ``MODE.RATE`` of
+the current epoch, and changes in the cycle after the arrival of the beat that
+lands an epoch with another rate. Both resets leave the current epoch in force,
+so ``rst_n`` sets it to 0 (mode 4) and the datapath reset keeps it.
 
 Test-chip build (``bnq_tc_top``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -355,6 +361,12 @@ When ``DP_RESET`` returns to 0:
 
 The first beat after ``DP_RESET`` returns to 0 can arrive two cycles after the
 write that clears it, and no earlier than cycle ``t+259``.
+
+``STATUS.DP_RESET`` shows the whole datapath reset, drain included. It is 1
+from cycle ``t+1`` and falls in the first cycle in which a beat can arrive
+again, that is in cycle ``max(t+259, c+2)`` for a clearing write in cycle
+``c``. It does not depend on ``CTRL.ENABLE``. Software that clears
+``DP_RESET`` polls this bit before the stream starts again.
 
 AGC
 ---
@@ -686,7 +698,9 @@ Offset    Name          Access  Reset     Fields
 ========  ============  ======  ========  ============================================
 
 ``STATUS.ACTIVE_BANK`` is the bank loaded in the MLP array, and reads 0 while
-``MLP_LOADED`` is 0.
+``MLP_LOADED`` is 0. ``STATUS.DP_RESET`` is 1 while the datapath reset or its
+drain holds the input (see `Resets`_), which can be longer than
+``CTRL.DP_RESET`` is set.
 
 Shadow settings
 ~~~~~~~~~~~~~~~
@@ -848,13 +862,13 @@ bits ``[63:32]`` of the data bus, the others in ``[31:0]``.
 Address   Name             Access  Reset  Fields
 ========  ===============  ======  =====  =========================================================
 0x20000   ``TC_CTRL``      RW      0      [0] RUN (write 1 to start, reads RUNNING), [1] CAPTURE,
-                                          [2] COMPARE, [5:4] RATE (``MODE.RATE`` coding),
-                                          [15:8] LOOPS (1..255)
+                                          [2] COMPARE, [15:8] LOOPS (1..255)
 0x20004   ``TC_LEN``       RW      0      [11:0] beats in one pass (16..2048)
 0x20008   ``TC_SKIP``      RW      0      [15:0] symbols per polarization excluded from the count
                                           at the start of every pass; [1:0] are ignored
 0x2000C   ``TC_STATUS``    RO      0      [0] RUNNING, [1] DONE, [2] ABORTED, [3] REFUSED,
-                                          [4] FULL, [9:8] ROT_X, [11:10] ROT_Y, [12] SWAP
+                                          [4] FULL, [5] RATE_CHANGE, [9:8] ROT_X, [11:10] ROT_Y,
+                                          [12] SWAP
 0x20010   ``TC_ERR_X``     RO      0      symbol errors of output polarization X
 0x20014   ``TC_ERR_Y``     RO      0      symbol errors of output polarization Y
 0x20018   ``TC_COUNT``     RO      0      symbols compared per polarization
@@ -910,15 +924,15 @@ Runs
 
 Writing ``TC_CTRL`` with RUN set starts a run when none is running. The start
 is refused, ``TC_STATUS.REFUSED`` is set and no run starts, when
-``TC_LEN`` is outside 16..2048, ``LOOPS`` is 0, ``RATE`` is 3, ``CAPTURE`` and
+``TC_LEN`` is outside 16..2048, ``LOOPS`` is 0, ``CAPTURE`` and
 ``COMPARE`` are both set, ``COMPARE`` is set with a ``TC_SLICE.SHIFT`` outside
 1..8 or a ``TC_SLICE.FMT`` of 3, or ``s_axis_tready`` is low. The checks see
 the values of the write itself, including a ``TC_LEN`` written in the same
-64-bit word, and the write stores ``CAPTURE``, ``COMPARE``, ``RATE`` and
-``LOOPS`` whether the start is accepted or refused. A write that leaves out
+64-bit word, and the write stores ``CAPTURE``, ``COMPARE`` and ``LOOPS``
+whether the start is accepted or refused. A write that leaves out
 byte 0 of ``TC_CTRL`` neither starts nor aborts a run. An accepted start
-clears ``REFUSED``, ``DONE``, ``ABORTED``, ``FULL``, ``ROT_X``, ``ROT_Y``,
-``SWAP`` and the counters, and sets ``RUNNING``. A burst accepted before the
+clears ``REFUSED``, ``DONE``, ``ABORTED``, ``FULL``, ``RATE_CHANGE``,
+``ROT_X``, ``ROT_Y``, ``SWAP`` and the counters, and sets ``RUNNING``. A burst accepted before the
 start still finishes normally, and the run's first memory read waits until
 that burst has made its last memory access.
 
@@ -930,11 +944,19 @@ the run. The stream input ports are
 ignored during a run, and ``m_axis`` shows the engine's output as always.
 
 Playback sends beats ``0`` to ``TC_LEN - 1`` once per pass, ``LOOPS`` passes
-in all, one beat every ``4/S`` clocks for the ``S`` of ``TC_CTRL.RATE`` (one
-a clock in mode 4, one in two in mode 2, one in four in mode 1), with no gap
-between passes. The first beat of every pass carries frame start, and the last
-beat of the last pass carries ``tlast``. Software sets ``RATE`` to the
-engine's mode. A commit that changes the mode during a run is not followed.
+in all, with no gap between passes. The pace is that of the engine's mode:
+one beat every ``4/S`` clocks for the ``S`` that ``mode_rate`` shows in the
+cycle of the start (one a clock in mode 4, one in two in mode 2, one in four
+in mode 1). The first beat of every pass carries frame start, and the last
+beat of the last pass carries ``tlast``.
+
+A commit can land during a run on the first beat of a pass. When it keeps
+the rate, the run goes on and the new settings apply from that beat as in
+the stream build. When it changes the rate, the playback pace no longer
+matches the mode, so the run is aborted (see below) and
+``TC_STATUS.RATE_CHANGE`` is set with ``ABORTED``. The output beats taken
+before the abort all belong to the old rate. A commit that is pending when
+the run starts behaves the same on the first played beat.
 
 Capture and compare take the output beats from the one that leaves L cycles
 after the first played beat. Output beat ``k`` of the run is the output of
@@ -944,13 +966,14 @@ engine dropped it. Each beat taken is stored and counted within 8 cycles, so
 ``RUNNING`` falls and ``DONE`` is set 8 cycles after that cycle, and the
 memories stay in use until then.
 
-A run is aborted by a write with RUN clear, or when ``s_axis_tready`` falls (a
-datapath reset, ``CTRL.ENABLE`` cleared). Playback stops at once, and capture
+A run is aborted by a write with RUN clear, when ``s_axis_tready`` falls (a
+datapath reset, ``CTRL.ENABLE`` cleared), or when ``mode_rate`` changes. Playback stops at once, and capture
 and compare take no beat from the cycle of the abort on. The beats taken
 before are stored and counted, and 8 cycles after the abort ``RUNNING`` falls
 and ``ABORTED`` is set. The counters then keep their values. The cycle of the
-abort is the one in which the write reaches the registers or the first one
-with ``s_axis_tready`` low. An abort other than by a datapath reset leaves the
+abort is the one in which the write reaches the registers, the first one
+with ``s_axis_tready`` low, or the first one in which ``mode_rate`` shows the
+new rate. An abort other than by a datapath reset leaves the
 engine's stream open without ``tlast``, so the outputs of the last beats
 played can leave late and only once later input arrives (see `Latency and
 release`_). Software issues a datapath reset before the next run to discard

@@ -20,6 +20,7 @@ module bnq_tc_top (
     pready,
     pslverr,
     irq,
+    mode_rate,
     s_axi_awid,
     s_axi_awaddr,
     s_axi_awlen,
@@ -89,6 +90,9 @@ module bnq_tc_top (
   output wire pready;
   output wire pslverr;
   output wire irq;
+
+  // ENGINE RATE
+  output wire [BNQ_RATE_W-1:0] mode_rate;
 
   // AXI WRITE ADDRESS
   input wire [BNQ_AXI_ID_W-1:0] s_axi_awid;
@@ -226,7 +230,8 @@ module bnq_tc_top (
       .prdata       (prdata),
       .pready       (pready),
       .pslverr      (pslverr),
-      .irq          (irq)
+      .irq          (irq),
+      .mode_rate    (mode_rate)
   );
 
   // AXI SLAVE

@@ -22,7 +22,8 @@ module bnq_top (
     output wire [ 31:0] prdata,
     output wire         pready,
     output wire         pslverr,
-    output wire         irq
+    output wire         irq,
+    output wire [  1:0] mode_rate
 );
 
   `include "bnq_defs.vh"
@@ -45,6 +46,10 @@ module bnq_top (
   wire csr_land_ok;
   wire csr_cnt_clear;
   wire csr_snap;
+
+  // Rate of the epoch in force, for a source that paces itself by the mode
+  assign mode_rate = csr_epoch ? csr_cfg1[BNQ_CFG_RATE+:BNQ_RATE_W] :
+      csr_cfg0[BNQ_CFG_RATE+:BNQ_RATE_W];
 
   // REGISTER SIDE PORTS
   wire csr_wm_req;

@@ -161,7 +161,6 @@
 #define BNQ_TC_CTRL_RUN (1u << 0)
 #define BNQ_TC_CTRL_CAPTURE (1u << 1)
 #define BNQ_TC_CTRL_COMPARE (1u << 2)
-#define BNQ_TC_CTRL_RATE(v) (((v) & 0x3u) << 4)
 #define BNQ_TC_CTRL_LOOPS(v) (((v) & 0xFFu) << 8)
 #define BNQ_TC_REG_LEN 0x20004u
 #define BNQ_TC_REG_SKIP 0x20008u
@@ -171,6 +170,7 @@
 #define BNQ_TC_STATUS_ABORTED (1u << 2)
 #define BNQ_TC_STATUS_REFUSED (1u << 3)
 #define BNQ_TC_STATUS_FULL (1u << 4)
+#define BNQ_TC_STATUS_RATE_CHANGE (1u << 5)
 #define BNQ_TC_STATUS_ROT_X(r) (((r) >> 8) & 0x3u)
 #define BNQ_TC_STATUS_ROT_Y(r) (((r) >> 10) & 0x3u)
 #define BNQ_TC_STATUS_SWAP (1u << 12)

@@ -48,6 +48,7 @@ localparam BNQ_TC_STATUS_DONE = 1;
 localparam BNQ_TC_STATUS_ABORTED = 2;
 localparam BNQ_TC_STATUS_REFUSED = 3;
 localparam BNQ_TC_STATUS_FULL = 4;
+localparam BNQ_TC_STATUS_RATE_CHANGE = 5;
 localparam BNQ_TC_STATUS_ROT_X = 8;  // 2
 localparam BNQ_TC_STATUS_ROT_Y = 10;  // 2
 localparam BNQ_TC_STATUS_SWAP = 12;
