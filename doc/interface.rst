@@ -886,6 +886,12 @@ up to 8 bytes, with the usual AXI4 address and lane rules. The read and write
 channels run at the same time. Each moves one data beat per clock where its
 memory is free, and a new burst is accepted while the previous one finishes.
 Reads return the whole 64-bit lane of the addressed word, whatever the size.
+A read beat of a register returns the value that the register holds in the
+cycle in which the beat is issued. For a read burst accepted in cycle ``a``
+while the read channel is idle and no write burst to the registers is in
+progress, the first beat is issued in cycle ``a+2`` and each later beat one
+cycle after the one before while ``rready`` stays high. Software and the
+testbench can therefore time a status bit to the cycle.
 
 Both memories are built of one-port macros of 256-bit words. A write of fewer
 than 32 bytes to a word is a read-modify-write. Consecutive beats of one burst
