@@ -37,7 +37,11 @@ OPERATORS = [
 CONTROL = re.compile(
     r"\b(if|case)\b|(valid|state|busy|ready|done|last|sof|pad|land|lock|err|cnt|count|ptr|flag|seg|epoch|take|req|ack|full|empty)\w*\s*<="
 )
-SKIP = re.compile(r"^\s*(//|`|input|output|inout|wire|reg|integer|localparam|parameter|module|endmodule|genvar|function|endfunction|for\b|\.)")
+# A line of conditions and no arithmetic decides a flag or a select, so it counts as control.
+LOGIC = re.compile(r"&&|\|\||[=!]=|!|\?")
+ARITHMETIC = re.compile(r"(?<=[\w)\]] )[-+*](?= )|>>>|<<|\$signed")
+# A net declared with its value is logic like an assign.
+SKIP = re.compile(r"^\s*(//|`|input|output|inout|wire(?![^=;]*=)|reg|integer|localparam|parameter|module|endmodule|genvar|function|endfunction|for\b|\.)")
 # Reset branches and constant loads are left out: a fault there is usually overwritten before use.
 GENERATE = re.compile(r"begin\s*:\s*g_")  # elaboration-time structure
 RESET = re.compile(r"if \(!?rst_n\)|<=\s*(\{+[^;]*\{1'b[01]\}\}+|\d*'[bdh][0-9a-fA-F_]+|\d+)\s*;")
@@ -53,7 +57,8 @@ def candidates(files):
                 if SKIP.match(text) or RESET.search(code) or GENERATE.search(code) or not code.strip():
                     continue
                 if mutate(text, 0) is not None:
-                    kind = "control" if CONTROL.search(code) else "data"
+                    decision = LOGIC.search(code) and not ARITHMETIC.search(code)
+                    kind = "control" if CONTROL.search(code) or decision else "data"
                     rows.append((path, number, kind, text))
     return rows
 
@@ -93,6 +98,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--seed", required=True)
     parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--per-file", type=int, default=0, help="draw this many rows from every file instead")
     parser.add_argument("--tests", default="dv/mutants/tests.tsv")
     parser.add_argument("files", nargs="+")
     args = parser.parse_args()
@@ -104,10 +110,19 @@ def main():
                 pattern, test = row.split()
                 unit_test[pattern] = test
 
-    pool = candidates(args.files)
-    control = [row for row in pool if row[2] == "control"]
-    data = [row for row in pool if row[2] == "data"]
-    drawn = shuf(control, args.count // 2, args.seed + "c") + shuf(data, args.count - args.count // 2, args.seed + "d")
+    drawn = []
+    groups = [[path] for path in args.files] if args.per_file else [args.files]
+    for group in groups:
+        count = args.per_file or args.count
+        pool = candidates(group)
+        control = [row for row in pool if row[2] == "control"]
+        data = [row for row in pool if row[2] == "data"]
+        # Half control where the file has enough of it, the rest from the other kind.
+        half = min(count // 2, len(control))
+        half = max(half, count - len(data))
+        salt = args.seed + (":" + os.path.basename(group[0]) if args.per_file else "")
+        drawn += shuf(control, min(half, len(control)), salt + "c")
+        drawn += shuf(data, min(count - half, len(data)), salt + "d")
 
     exists = os.path.exists(TABLE)
     next_id = 1

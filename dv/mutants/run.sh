@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Applies each mutant row to its own copy of the tree and runs the row's test there, in parallel.
 # Usage: dv/mutants/run.sh [ID ...]. With MUTANT_UNITS set, only rows of those RTL files run.
+# MUTANT_JOBS sets how many rows run at once (default: one per core).
 set -uo pipefail
 table=dv/mutants/mutants.tsv
 work=build/mutants
@@ -32,6 +33,12 @@ PY
   fi
   if make -C "$copy" --no-print-directory "$test" TEST_DIR=build/test >"$copy/run.log" 2>&1; then
     echo "$id survived $test"
+  elif grep -q "^$test: exit 124," "$copy/run.log"; then
+    # A wall-clock time-out is no kill. The testbench's own cycle watchdog fails the run normally.
+    echo "$id timeout $test"
+  elif [ ! -s "$copy/build/test/$test/sim.log" ]; then
+    # Nothing simulated, so the testbench did not build on this copy.
+    echo "$id unbuilt"
   else
     echo "$id killed $test"
   fi
@@ -44,7 +51,9 @@ ids=$(awk -F'\t' '$1 ~ /^[0-9]+$/ {print $1 "\t" $2}' "$table" | while IFS=$'\t'
   if [ $# -gt 0 ] && ! printf '%s\n' "$@" | grep -qx "$id"; then continue; fi
   echo "$id"
 done)
-results=$(printf '%s\n' $ids | xargs -r -P "$(nproc)" -I{} bash -c 'one {}' | sort -n)
+start=$(date +%s)
+results=$(printf '%s\n' $ids | xargs -r -P "${MUTANT_JOBS:-$(nproc)}" -I{} bash -c 'one {}' | sort -n)
+elapsed=$(($(date +%s) - start))
 # A survivor listed in waived.tsv, with its reason, is reported as waived.
 waived_ids=$(awk -F'\t' '$1 ~ /^[0-9]+$/ {print $1}' dv/mutants/waived.tsv)
 results=$(while read -r id verdict rest; do
@@ -56,6 +65,7 @@ killed=$(grep -c ' killed ' <<<"$results")
 waived=$(grep -c ' waived ' <<<"$results")
 survived=$(grep -c ' survived ' <<<"$results")
 other=$(grep -Ec ' (gone|unbuilt)$' <<<"$results")
-echo "$killed killed, $survived survived, $waived waived, $other gone or not built"
+timeout=$(grep -c ' timeout ' <<<"$results")
+echo "$killed killed, $survived survived, $waived waived, $timeout timed out, $other gone or not built, $elapsed s"
 # A row whose line is gone or that does not build leaves the table; it is reported, not run.
-[ -n "$ids" ] && [ "$killed" -gt 0 ] && [ "$survived" -eq 0 ]
+[ -n "$ids" ] && [ "$killed" -gt 0 ] && [ "$survived" -eq 0 ] && [ "$timeout" -eq 0 ]
