@@ -18,6 +18,7 @@ module bnq_cpr_tb;
     output int sat_nco,
     output int sat_out
   );
+  import "DPI-C" function longint bnq_ref_cpr_loop_clamps(input chandle h);
 
   localparam int CycleLimit = 4_000_000;
   localparam int Pads = BNQ_PADS;
@@ -34,6 +35,7 @@ module bnq_cpr_tb;
   int target_slots;  // data slots before the closing stream
   int gap_pct;  // percent of cycles without a slot
   int allow_qam;
+  int fixed_fmt;  // -1 random among the allowed formats
   int qam_fd;  // frequency loop on in 16QAM and 64QAM
   int fd_mode;  // 0 off, 1 on, 2 random per epoch
   int fixed_rate;  // -1 random
@@ -224,7 +226,7 @@ module bnq_cpr_tb;
     int fmt;
     int dec_max;
     cfg = '0;
-    fmt = allow_qam ? $urandom_range(2, 0) : 0;
+    fmt = (fixed_fmt >= 0) ? fixed_fmt : allow_qam ? $urandom_range(2, 0) : 0;
     dec_max = (fmt == 0) ? 9 : (fmt == 1) ? 8 : 7;
     cfg[BNQ_CFG_RATE+:2] = (fixed_rate >= 0) ? fixed_rate[1:0] : 2'($urandom_range(2, 0));
     cfg[BNQ_CFG_FMT+:2] = 2'(fmt);
@@ -432,6 +434,7 @@ module bnq_cpr_tb;
     if (!$value$plusargs("slots=%d", target_slots)) target_slots = 3000;
     if (!$value$plusargs("gap=%d", gap_pct)) gap_pct = 20;
     if (!$value$plusargs("qam=%d", allow_qam)) allow_qam = 0;
+    if (!$value$plusargs("fmt=%d", fixed_fmt)) fixed_fmt = -1;
     if (!$value$plusargs("qam_fd=%d", qam_fd)) qam_fd = 1;
     if (!$value$plusargs("fd=%d", fd_mode)) fd_mode = 2;
     if (!$value$plusargs("rate=%d", fixed_rate)) fixed_rate = -1;
@@ -484,6 +487,8 @@ module bnq_cpr_tb;
     if (fd_mode == 1 && loop_updates == 0) report_error("the frequency loop never updated the NCO");
     if (expect_loop_clip != 0 && dut_sat_loop == 0)
       report_error("the loop frequency never clamped");
+    if (dut_sat_loop != bnq_ref_cpr_loop_clamps(model))
+      report_error($sformatf("loop clamps %0d, model %0d", dut_sat_loop, bnq_ref_cpr_loop_clamps(model)));
     $display("loop updates applied %0d", loop_updates);
     $display("data slots by window code: %0d %0d %0d %0d %0d %0d %0d %0d", window_slots[0],
              window_slots[1], window_slots[2], window_slots[3], window_slots[4], window_slots[5],
@@ -493,8 +498,7 @@ module bnq_cpr_tb;
         if (window_slots[code] == 0) report_error($sformatf("no data slot with window code %0d", code));
       end
     end
-    $display("clips: NCO %0d, CPR %0d, loop %0d (loop clips are not reported by the model)",
-             dut_sat_nco, dut_sat_out, dut_sat_loop);
+    $display("clips: NCO %0d, CPR %0d, loop %0d", dut_sat_nco, dut_sat_out, dut_sat_loop);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
