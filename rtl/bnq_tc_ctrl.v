@@ -9,6 +9,7 @@ module bnq_tc_ctrl (
     tc_reg_wstrb,
     tc_reg_rdata,
     tc_engine_tready,
+    tc_mode_rate,
     tc_play_idle,
     tc_capt_idle,
     tc_play_busy,
@@ -51,7 +52,6 @@ module bnq_tc_ctrl (
   localparam [SHIFT_W-1:0] SHIFT_MIN = 4'd1;
   localparam [SHIFT_W-1:0] SHIFT_MAX = 4'd8;
   localparam [BNQ_FMT_W-1:0] FMT_NONE = 2'd3;
-  localparam [BNQ_RATE_W-1:0] RATE_NONE = 2'd3;
   // Beats taken before the end need this many cycles to be stored and counted.
   localparam [DRAIN_W-1:0] DRAIN_CYCLES = 3'd7;
 
@@ -74,6 +74,7 @@ module bnq_tc_ctrl (
 
   // ENGINE AND MEMORIES
   input wire tc_engine_tready;
+  input wire [BNQ_RATE_W-1:0] tc_mode_rate;  // MODE.RATE of the engine's epoch in force
   input wire tc_play_idle;
   input wire tc_capt_idle;
   output wire tc_play_busy;
@@ -84,7 +85,7 @@ module bnq_tc_ctrl (
   output wire tc_run_abort;
   output reg [LEN_W-1:0] tc_len;
   output reg [LOOPS_W-1:0] tc_loops;
-  output reg [BNQ_RATE_W-1:0] tc_rate;
+  output reg [BNQ_RATE_W-1:0] tc_rate;  // the run's rate, tc_mode_rate at the accepted start
   output reg tc_capture;
   output reg tc_compare;
   output reg [SKIP_W-1:0] tc_skip;
@@ -107,6 +108,8 @@ module bnq_tc_ctrl (
   reg tc_done_q;
   reg tc_aborted_q;
   reg tc_refused_q;
+  reg tc_rate_abort_q;  // the abort draining now was a rate change
+  reg tc_rate_change_q;
 
   wire tc_running = tc_state_q != STATE_IDLE;
 
@@ -117,7 +120,12 @@ module bnq_tc_ctrl (
   wire tc_write_word4 = tc_reg_wr && (tc_word == BNQ_TC_REG_SLICE[7:3]);
 
   wire [REG_W-1:0] tc_ctrl_now = {
-    16'd0, tc_loops, 2'd0, tc_rate, 1'b0, tc_compare, tc_capture, 1'b0
+    {(REG_W - BNQ_TC_CTRL_LOOPS - LOOPS_W) {1'b0}},
+    tc_loops,
+    {(BNQ_TC_CTRL_LOOPS - BNQ_TC_CTRL_COMPARE - 1) {1'b0}},
+    tc_compare,
+    tc_capture,
+    1'b0
   };
   wire [REG_W-1:0] tc_len_now = {{(REG_W - LEN_W) {1'b0}}, tc_len};
   wire [REG_W-1:0] tc_skip_view = {{(REG_W - SKIP_W) {1'b0}}, tc_skip};
@@ -140,28 +148,28 @@ module bnq_tc_ctrl (
   };
 
   // START CHECKS
-  wire [BNQ_RATE_W-1:0] tc_check_rate = tc_reg_wdata[BNQ_TC_CTRL_RATE+:BNQ_RATE_W];
   wire tc_check_capture = tc_reg_wdata[BNQ_TC_CTRL_CAPTURE];
   wire tc_check_compare = tc_reg_wdata[BNQ_TC_CTRL_COMPARE];
   wire tc_slice_bad = (tc_slice_shift < SHIFT_MIN) || (tc_slice_shift > SHIFT_MAX) ||
       (tc_slice_fmt == FMT_NONE);
 
   wire tc_start_bad = (tc_len_new < LEN_MIN) || (tc_len_new > LEN_MAX) ||
-      (tc_loops_new == {LOOPS_W{1'b0}}) || (tc_check_rate == RATE_NONE) ||
-      (tc_check_capture && tc_check_compare) || (tc_check_compare && tc_slice_bad) ||
-      !tc_engine_tready;
+      (tc_loops_new == {LOOPS_W{1'b0}}) || (tc_check_capture && tc_check_compare) ||
+      (tc_check_compare && tc_slice_bad) || !tc_engine_tready;
 
   wire tc_start_write = tc_ctrl_written && tc_run_bit && !tc_running;
   wire tc_start = tc_start_write && !tc_start_bad;
   wire tc_refuse = tc_start_write && tc_start_bad;
 
   // ABORT
-  // The abort is decoded in the cycle of its cause, so playback drops its next beat and capture
-  // takes none from this cycle on.
+  // The abort is decoded in the cycle of its cause, so playback presents no beat from this cycle
+  // on and capture takes none. A commit that changes the rate shows here in the cycle after the
+  // beat that lands it.
   wire tc_abort_write = tc_ctrl_written && !tc_run_bit;
   wire tc_live = (tc_state_q == STATE_WAIT) || (tc_state_q == STATE_RUN);
+  wire tc_rate_moved = tc_mode_rate != tc_rate;
 
-  assign tc_run_abort = tc_live && (tc_abort_write || !tc_engine_tready);
+  assign tc_run_abort = tc_live && (tc_abort_write || !tc_engine_tready || tc_rate_moved);
 
   // SETTINGS REGISTERS
   always @(posedge clk or negedge rst_n) begin
@@ -175,8 +183,10 @@ module bnq_tc_ctrl (
       tc_slice_shift <= {SHIFT_W{1'b0}};
       tc_slice_fmt   <= BNQ_FMT_QPSK;
     end else if (!tc_running) begin
+      if (tc_start) begin
+        tc_rate <= tc_mode_rate;
+      end
       if (tc_ctrl_written) begin
-        tc_rate    <= tc_check_rate;
         tc_capture <= tc_check_capture;
         tc_compare <= tc_check_compare;
       end
@@ -195,12 +205,14 @@ module bnq_tc_ctrl (
   // RUN STATE
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tc_state_q   <= STATE_IDLE;
-      tc_drain_q   <= {DRAIN_W{1'b0}};
-      tc_run_start <= 1'b0;
-      tc_done_q    <= 1'b0;
-      tc_aborted_q <= 1'b0;
-      tc_refused_q <= 1'b0;
+      tc_state_q       <= STATE_IDLE;
+      tc_drain_q       <= {DRAIN_W{1'b0}};
+      tc_run_start     <= 1'b0;
+      tc_done_q        <= 1'b0;
+      tc_aborted_q     <= 1'b0;
+      tc_refused_q     <= 1'b0;
+      tc_rate_abort_q  <= 1'b0;
+      tc_rate_change_q <= 1'b0;
     end else begin
       tc_run_start <= 1'b0;
       if (tc_refuse) begin
@@ -209,16 +221,18 @@ module bnq_tc_ctrl (
       case (tc_state_q)
         STATE_IDLE: begin
           if (tc_start) begin
-            tc_state_q   <= STATE_WAIT;
-            tc_done_q    <= 1'b0;
-            tc_aborted_q <= 1'b0;
-            tc_refused_q <= 1'b0;
+            tc_state_q       <= STATE_WAIT;
+            tc_done_q        <= 1'b0;
+            tc_aborted_q     <= 1'b0;
+            tc_refused_q     <= 1'b0;
+            tc_rate_change_q <= 1'b0;
           end
         end
         STATE_WAIT: begin
           if (tc_run_abort) begin
-            tc_state_q <= STATE_DRAIN;
-            tc_drain_q <= DRAIN_CYCLES;
+            tc_state_q      <= STATE_DRAIN;
+            tc_drain_q      <= DRAIN_CYCLES;
+            tc_rate_abort_q <= tc_rate_moved;
           end else if (tc_play_idle && (tc_capt_idle || !tc_capt_busy)) begin
             tc_state_q   <= STATE_RUN;
             tc_run_start <= 1'b1;
@@ -226,8 +240,9 @@ module bnq_tc_ctrl (
         end
         STATE_RUN: begin
           if (tc_run_abort) begin
-            tc_state_q <= STATE_DRAIN;
-            tc_drain_q <= DRAIN_CYCLES;
+            tc_state_q      <= STATE_DRAIN;
+            tc_drain_q      <= DRAIN_CYCLES;
+            tc_rate_abort_q <= tc_rate_moved;
           end else if (tc_cap_done) begin
             tc_state_q <= STATE_IDLE;
             tc_done_q  <= 1'b1;
@@ -236,8 +251,9 @@ module bnq_tc_ctrl (
         default: begin
           tc_drain_q <= tc_drain_q - 1'b1;
           if (tc_drain_q == {{(DRAIN_W - 1) {1'b0}}, 1'b1}) begin
-            tc_state_q   <= STATE_IDLE;
-            tc_aborted_q <= 1'b1;
+            tc_state_q       <= STATE_IDLE;
+            tc_aborted_q     <= 1'b1;
+            tc_rate_change_q <= tc_rate_abort_q;
           end
         end
       endcase
@@ -257,7 +273,8 @@ module bnq_tc_ctrl (
   assign tc_status[BNQ_TC_STATUS_ABORTED] = tc_aborted_q;
   assign tc_status[BNQ_TC_STATUS_REFUSED] = tc_refused_q;
   assign tc_status[BNQ_TC_STATUS_FULL] = tc_cap_full && !tc_cleared;
-  assign tc_status[BNQ_TC_STATUS_ROT_X-1:BNQ_TC_STATUS_FULL+1] = 3'd0;
+  assign tc_status[BNQ_TC_STATUS_RATE_CHANGE] = tc_rate_change_q;
+  assign tc_status[BNQ_TC_STATUS_ROT_X-1:BNQ_TC_STATUS_RATE_CHANGE+1] = 2'd0;
   assign tc_status[BNQ_TC_STATUS_ROT_X+:ROT_W] = tc_cleared ? {ROT_W{1'b0}} : tc_rot_x;
   assign tc_status[BNQ_TC_STATUS_ROT_Y+:ROT_W] = tc_cleared ? {ROT_W{1'b0}} : tc_rot_y;
   assign tc_status[BNQ_TC_STATUS_SWAP] = tc_swap && !tc_cleared;

@@ -46,10 +46,10 @@ module bnq_tc_play (
   input wire tc_run_abort;
   input wire [LEN_W-1:0] tc_len;
   input wire [LOOPS_W-1:0] tc_loops;
-  input wire [BNQ_RATE_W-1:0] tc_rate;
+  input wire [BNQ_RATE_W-1:0] tc_rate;  // the run's rate, held for the run
 
   // ENGINE INPUT
-  output reg tc_play_tvalid;
+  output wire tc_play_tvalid;
   output wire [BNQ_S_TDATA_W-1:0] tc_play_tdata;
   output reg tc_play_tuser;
   output reg tc_play_tlast;
@@ -162,7 +162,11 @@ module bnq_tc_play (
   end
 
   // BEAT FLAGS
+  // The abort takes the registered beat back in its own cycle, so no beat reaches the engine in
+  // the cycle of an abort. This gate is a path from mode_rate and tready of the engine to its
+  // tvalid; neither depends on tvalid.
   reg tc_beat_s1;
+  reg tc_play_tvalid_q;
   reg tc_sof_s1;
   reg tc_last_s1;
   reg tc_first_s1;
@@ -170,17 +174,17 @@ module bnq_tc_play (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tc_beat_s1     <= 1'b0;
-      tc_sof_s1      <= 1'b0;
-      tc_last_s1     <= 1'b0;
-      tc_first_s1    <= 1'b0;
-      tc_play_tvalid <= 1'b0;
-      tc_play_tuser  <= 1'b0;
-      tc_play_tlast  <= 1'b0;
-      tc_first_s2    <= 1'b0;
+      tc_beat_s1       <= 1'b0;
+      tc_sof_s1        <= 1'b0;
+      tc_last_s1       <= 1'b0;
+      tc_first_s1      <= 1'b0;
+      tc_play_tvalid_q <= 1'b0;
+      tc_play_tuser    <= 1'b0;
+      tc_play_tlast    <= 1'b0;
+      tc_first_s2      <= 1'b0;
     end else begin
-      tc_beat_s1     <= tc_issue;
-      tc_play_tvalid <= tc_beat_s1 && !tc_run_abort;
+      tc_beat_s1       <= tc_issue;
+      tc_play_tvalid_q <= tc_beat_s1 && !tc_run_abort;
       if (tc_issue) begin
         tc_sof_s1   <= tc_beat_q == {BNQ_TC_WORD_ADDR_W{1'b0}};
         tc_last_s1  <= tc_run_end;
@@ -194,8 +198,10 @@ module bnq_tc_play (
     end
   end
 
-  assign tc_play_tdata = tc_play_rdata;
-  assign tc_play_first = tc_play_tvalid && tc_first_s2 && !tc_run_abort;
-  assign tc_play_last = tc_play_tvalid && tc_play_tlast && !tc_run_abort;
+  assign tc_play_tvalid = tc_play_tvalid_q && !tc_run_abort;
+
+  assign tc_play_tdata  = tc_play_rdata;
+  assign tc_play_first  = tc_play_tvalid && tc_first_s2;
+  assign tc_play_last   = tc_play_tvalid && tc_play_tlast;
 
 endmodule

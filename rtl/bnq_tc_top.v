@@ -172,7 +172,7 @@ module bnq_tc_top (
   wire tc_run_abort;
   wire [LEN_W-1:0] tc_len;
   wire [LOOPS_W-1:0] tc_loops;
-  wire [BNQ_RATE_W-1:0] tc_rate;
+  wire [BNQ_RATE_W-1:0] tc_rate;  // mode_rate at the start
   wire tc_capture;
   wire tc_compare;
   wire [SKIP_W-1:0] tc_skip;
@@ -300,6 +300,7 @@ module bnq_tc_top (
       .tc_reg_wstrb    (tc_reg_wstrb),
       .tc_reg_rdata    (tc_reg_rdata),
       .tc_engine_tready(engine_tready),
+      .tc_mode_rate    (mode_rate),
       .tc_play_idle    (tc_play_idle),
       .tc_capt_idle    (tc_capt_idle),
       .tc_play_busy    (tc_play_busy),

@@ -40,7 +40,6 @@ localparam [7:0] BNQ_TC_REG_END = 8'h24;
 localparam BNQ_TC_CTRL_RUN = 0;
 localparam BNQ_TC_CTRL_CAPTURE = 1;
 localparam BNQ_TC_CTRL_COMPARE = 2;
-localparam BNQ_TC_CTRL_RATE = 4;  // 2
 localparam BNQ_TC_CTRL_LOOPS = 8;  // 8
 
 localparam BNQ_TC_STATUS_RUNNING = 0;
