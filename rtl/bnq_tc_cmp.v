@@ -26,12 +26,22 @@ module bnq_tc_cmp (
   localparam ROT_W = 2;
   localparam INDEX_W = 3;  // level index
   localparam WINDOW_W = 14;  // beats in a window
-  localparam EDGE_W = 4;  // symbols of one polarization in a beat
+  // Output beat layout: symbol i of the beat, polarization p, component c (0 I, 1 Q) sits at
+  // i * SYMBOL_W + p * POL_W + c * BNQ_OUT_W.
+  localparam POL_W = 2 * BNQ_OUT_W;  // I and Q of one polarization
+  localparam SYMBOL_W = BNQ_POLS * POL_W;  // one symbol of both polarizations
+  localparam EDGE_W = BNQ_M_TDATA_W / SYMBOL_W;  // symbols of one polarization in a beat
   localparam REF_W = BNQ_POLS * EDGE_W * 2 * INDEX_W;
   localparam CASES = 16;  // output polarization, reference polarization, rotation
   localparam ERR_W = 14;  // mismatches of one case in a window of at most 2,048 beats
   localparam SUM_W = ERR_W + 1;
   localparam INC_W = 3;  // mismatches of one case in a beat
+  localparam [INDEX_W-1:0] MASK_QPSK = 1;  // M - 1
+  localparam [INDEX_W-1:0] MASK_QAM16 = 3;
+  localparam [INDEX_W-1:0] MASK_QAM64 = 7;
+  localparam signed [BNQ_OUT_W-1:0] HALF_QPSK = 1;  // M / 2
+  localparam signed [BNQ_OUT_W-1:0] HALF_QAM16 = 2;
+  localparam signed [BNQ_OUT_W-1:0] HALF_QAM64 = 4;
 
   input wire clk;
   input wire rst_n;
@@ -65,6 +75,7 @@ module bnq_tc_cmp (
   genvar rot;
   genvar pair;
   integer index;
+  integer edge_symbol;
 
   // SLICING CONSTANTS
   reg [INDEX_W-1:0] cmp_mask;  // M - 1
@@ -74,16 +85,16 @@ module bnq_tc_cmp (
   always @(*) begin
     case (tc_slice_fmt)
       BNQ_FMT_QPSK: begin
-        cmp_mask = 3'd1;
-        cmp_half = 10'sd1;
+        cmp_mask = MASK_QPSK;
+        cmp_half = HALF_QPSK;
       end
       BNQ_FMT_QAM16: begin
-        cmp_mask = 3'd3;
-        cmp_half = 10'sd2;
+        cmp_mask = MASK_QAM16;
+        cmp_half = HALF_QAM16;
       end
       default: begin
-        cmp_mask = 3'd7;
-        cmp_half = 10'sd4;
+        cmp_mask = MASK_QAM64;
+        cmp_half = HALF_QAM64;
       end
     endcase
   end
@@ -147,7 +158,7 @@ module bnq_tc_cmp (
     for (symbol = 0; symbol < EDGE_W; symbol = symbol + 1) begin : g_symbol
       for (pol = 0; pol < BNQ_POLS; pol = pol + 1) begin : g_pol
         for (component = 0; component < 2; component = component + 1) begin : g_component
-          localparam VALUE_AT = symbol * 40 + pol * 20 + component * 10;
+          localparam VALUE_AT = symbol * SYMBOL_W + pol * POL_W + component * BNQ_OUT_W;
           localparam INDEX_AT = ((pol * EDGE_W + symbol) * 2 + component) * INDEX_W;
 
           wire signed [BNQ_OUT_W-1:0] cmp_value = cmp_data_s1[VALUE_AT+:BNQ_OUT_W];
@@ -277,9 +288,11 @@ module bnq_tc_cmp (
 
   always @(*) begin
     for (index = 0; index < CASES; index = index + 1) begin
-      cmp_miss_count_s3[index] = {2'd0, cmp_miss_s3[index*EDGE_W]} +
-          {2'd0, cmp_miss_s3[index*EDGE_W+1]} + {2'd0, cmp_miss_s3[index*EDGE_W+2]} +
-          {2'd0, cmp_miss_s3[index*EDGE_W+3]};
+      cmp_miss_count_s3[index] = {INC_W{1'b0}};
+      for (edge_symbol = 0; edge_symbol < EDGE_W; edge_symbol = edge_symbol + 1) begin
+        cmp_miss_count_s3[index] = cmp_miss_count_s3[index] +
+            {{(INC_W - 1) {1'b0}}, cmp_miss_s3[index*EDGE_W+edge_symbol]};
+      end
     end
   end
 
