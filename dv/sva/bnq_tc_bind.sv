@@ -34,20 +34,26 @@ bind bnq_tc_axi bnq_tc_axi_chk u_chk (
 );
 
 bind bnq_tc_ctrl bnq_tc_ctrl_chk u_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .tc_play_busy  (tc_play_busy),
-    .tc_capt_busy  (tc_capt_busy),
-    .tc_run_start  (tc_run_start),
-    .tc_run_abort  (tc_run_abort),
-    .tc_len        (tc_len),
-    .tc_loops      (tc_loops),
-    .tc_rate       (tc_rate),
-    .tc_capture    (tc_capture),
-    .tc_compare    (tc_compare),
-    .tc_skip       (tc_skip),
-    .tc_slice_shift(tc_slice_shift),
-    .tc_slice_fmt  (tc_slice_fmt)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .tc_engine_tready(tc_engine_tready),
+    .tc_mode_rate    (tc_mode_rate),
+    .tc_play_busy    (tc_play_busy),
+    .tc_capt_busy    (tc_capt_busy),
+    .tc_run_start    (tc_run_start),
+    .tc_run_abort    (tc_run_abort),
+    .tc_live         (tc_live),
+    .tc_abort_write  (tc_abort_write),
+    .tc_aborted_q    (tc_aborted_q),
+    .tc_rate_change_q(tc_rate_change_q),
+    .tc_len          (tc_len),
+    .tc_loops        (tc_loops),
+    .tc_rate         (tc_rate),
+    .tc_capture      (tc_capture),
+    .tc_compare      (tc_compare),
+    .tc_skip         (tc_skip),
+    .tc_slice_shift  (tc_slice_shift),
+    .tc_slice_fmt    (tc_slice_fmt)
 );
 
 bind bnq_tc_play bnq_tc_play_chk u_chk (
@@ -70,6 +76,9 @@ bind bnq_tc_cap bnq_tc_cap_chk u_chk (
     .tc_own_q      (tc_own_q),
     .tc_write_s1   (tc_write_s1),
     .tc_clear      (tc_clear),
+    .tc_run_start  (tc_run_start),
+    .tc_run_abort  (tc_run_abort),
+    .tc_taken      (tc_taken),
     .tc_cap_done   (tc_cap_done),
     .tc_ref_pop    (tc_ref_pop),
     .tc_ref_read_s2(tc_ref_read_s2),

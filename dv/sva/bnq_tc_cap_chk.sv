@@ -5,6 +5,9 @@ module bnq_tc_cap_chk (
     input logic        tc_own_q,
     input logic        tc_write_s1,
     input logic        tc_clear,
+    input logic        tc_run_start,
+    input logic        tc_run_abort,
+    input logic        tc_taken,
     input logic        tc_cap_done,
     input logic        tc_ref_pop,
     input logic        tc_ref_read_s2,
@@ -70,6 +73,25 @@ module bnq_tc_cap_chk (
       tc_err_x >= $past(tc_err_x) && tc_err_y >= $past(tc_err_y) &&
       tc_count >= $past(tc_count) && tc_capt >= $past(tc_capt))
   else $error("bnq_tc_cap: a counter fell without a clear");
+
+  // ABORT
+  // Capture and compare take no output beat from the cycle of an abort on, until the next run
+  // starts.
+  bit chk_stopped;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_stopped <= 1'b0;
+    end else if (tc_run_abort) begin
+      chk_stopped <= 1'b1;
+    end else if (tc_run_start) begin
+      chk_stopped <= 1'b0;
+    end
+  end
+
+  a_no_beat_taken_after_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) tc_taken |-> !tc_run_abort && !chk_stopped)
+  else $error("bnq_tc_cap: output beat taken in or after the cycle of an abort");
 
   a_done_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) tc_cap_done |=> !tc_cap_done)

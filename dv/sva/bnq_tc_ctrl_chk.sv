@@ -1,10 +1,16 @@
 module bnq_tc_ctrl_chk (
     input logic        clk,
     input logic        rst_n,
+    input logic        tc_engine_tready,
+    input logic [ 1:0] tc_mode_rate,
     input logic        tc_play_busy,
     input logic        tc_capt_busy,
     input logic        tc_run_start,
     input logic        tc_run_abort,
+    input logic        tc_live,
+    input logic        tc_abort_write,
+    input logic        tc_aborted_q,
+    input logic        tc_rate_change_q,
     input logic [11:0] tc_len,
     input logic [ 7:0] tc_loops,
     input logic [ 1:0] tc_rate,
@@ -15,10 +21,13 @@ module bnq_tc_ctrl_chk (
     input logic [ 1:0] tc_slice_fmt
 );
 
+  // Cycles from an abort to the fall of RUNNING.
+  localparam int AbortTail = 8;
+
   // KNOWN CONTROLS
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {tc_play_busy, tc_capt_busy, tc_run_start, tc_run_abort}
+      {tc_play_busy, tc_capt_busy, tc_run_start, tc_run_abort, tc_aborted_q, tc_rate_change_q}
   ))
   else $error("bnq_tc_ctrl: unknown control output");
 
@@ -36,6 +45,7 @@ module bnq_tc_ctrl_chk (
   else $error("bnq_tc_ctrl: capture memory in use without a run");
 
   // SETTINGS OF A RUN
+  // The engine never shows rate 3, since a commit with MODE.RATE 3 is refused.
   a_settings_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
       tc_run_start |-> tc_len >= 16 && tc_len <= 2048 && tc_loops != 0 && tc_rate != 2'd3 &&
@@ -49,5 +59,67 @@ module bnq_tc_ctrl_chk (
       $stable({tc_len, tc_loops, tc_rate, tc_capture, tc_compare, tc_skip, tc_slice_shift,
                tc_slice_fmt}))
   else $error("bnq_tc_ctrl: settings changed during a run");
+
+  // RATE OF A RUN
+  // The run takes the rate that mode_rate shows in the cycle of the accepted start.
+  a_rate_at_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) && tc_play_busy && !$past(tc_play_busy) |-> tc_rate == $past(tc_mode_rate))
+  else $error("bnq_tc_ctrl: run rate %0d, mode_rate was %0d at the start", tc_rate,
+              $past(tc_mode_rate));
+
+  // ABORT CAUSES
+  // A live run is aborted in the first cycle in which mode_rate differs from its rate, and an
+  // abort always has one of the three causes.
+  a_rate_abort :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tc_live && tc_mode_rate != tc_rate |-> tc_run_abort)
+  else $error("bnq_tc_ctrl: mode_rate %0d differs from the run rate %0d without an abort",
+              tc_mode_rate, tc_rate);
+
+  a_abort_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tc_run_abort |-> tc_abort_write || !tc_engine_tready || tc_mode_rate != tc_rate)
+  else $error("bnq_tc_ctrl: abort without a cause");
+
+  // ABORT TIMING AND STATUS
+  // RUNNING falls 8 cycles after the abort, with ABORTED, and with RATE_CHANGE exactly when
+  // mode_rate showed another rate in the cycle of the abort.
+  a_abort_tail :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tc_run_abort |=> (tc_play_busy && !tc_live) [* AbortTail - 1] ##1
+      (!tc_play_busy && tc_aborted_q))
+  else $error("bnq_tc_ctrl: RUNNING did not fall %0d cycles after an abort", AbortTail);
+
+  a_rate_change_set :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tc_run_abort && tc_mode_rate != tc_rate |-> ##AbortTail tc_rate_change_q)
+  else $error("bnq_tc_ctrl: RATE_CHANGE not set after an abort on a rate change");
+
+  a_rate_change_not_set :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tc_run_abort && tc_mode_rate == tc_rate |-> ##AbortTail !tc_rate_change_q)
+  else $error("bnq_tc_ctrl: RATE_CHANGE set after an abort with the rate unchanged");
+
+  a_rate_change_with_aborted :
+  assert property (@(posedge clk) disable iff (!rst_n) tc_rate_change_q |-> tc_aborted_q)
+  else $error("bnq_tc_ctrl: RATE_CHANGE without ABORTED");
+
+  a_rate_change_rise :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) && tc_rate_change_q && !$past(tc_rate_change_q) |->
+      !$past(tc_aborted_q) && $past(tc_play_busy) && !tc_play_busy)
+  else $error("bnq_tc_ctrl: RATE_CHANGE rose other than with ABORTED at the end of a run");
+
+  a_rate_change_fall :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) && !tc_rate_change_q && $past(tc_rate_change_q) |->
+      tc_play_busy && !$past(tc_play_busy))
+  else $error("bnq_tc_ctrl: RATE_CHANGE cleared other than by an accepted start");
+
+  a_start_clears :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tc_play_busy && !$past(tc_play_busy) |-> !tc_rate_change_q && !tc_aborted_q)
+  else $error("bnq_tc_ctrl: an accepted start left ABORTED or RATE_CHANGE set");
 
 endmodule

@@ -19,7 +19,7 @@ module bnq_tc_play_chk (
   else $error("bnq_tc_play: unknown control output");
 
   // PACING
-  // Beats of one run are never closer than 4/S cycles.
+  // Beats of one run are exactly 4/S cycles apart, across pass ends as well.
   int unsigned chk_gap;
   bit chk_played;
 
@@ -39,7 +39,7 @@ module bnq_tc_play_chk (
 
   a_pacing :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tc_play_tvalid && chk_played |-> chk_gap >= (1 << tc_rate))
+      tc_play_tvalid && chk_played |-> chk_gap == (1 << tc_rate))
   else
     $error("bnq_tc_play: beat %0d cycles after the previous in mode %0d", $sampled(chk_gap),
            tc_rate);
@@ -58,8 +58,31 @@ module bnq_tc_play_chk (
   assert property (@(posedge clk) disable iff (!rst_n) tc_play_last |-> tc_play_tvalid)
   else $error("bnq_tc_play: last pulse without a beat");
 
+  // ABORT
+  // Playback stops at once: no beat in the cycle of the abort, and none after it until the next
+  // run starts.
+  bit chk_stopped;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_stopped <= 1'b0;
+    end else if (tc_run_abort) begin
+      chk_stopped <= 1'b1;
+    end else if (tc_run_start) begin
+      chk_stopped <= 1'b0;
+    end
+  end
+
+  a_no_beat_in_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) tc_run_abort |-> !tc_play_tvalid)
+  else $error("bnq_tc_play: beat in the cycle of an abort");
+
   a_no_beat_after_abort :
-  assert property (@(posedge clk) disable iff (!rst_n) tc_run_abort |=> !tc_play_tvalid)
+  assert property (@(posedge clk) disable iff (!rst_n) chk_stopped |-> !tc_play_tvalid)
   else $error("bnq_tc_play: beat after an abort");
+
+  a_no_read_after_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) tc_run_abort |=> !tc_issuing_q)
+  else $error("bnq_tc_play: memory still read after an abort");
 
 endmodule
