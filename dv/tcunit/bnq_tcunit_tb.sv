@@ -34,6 +34,7 @@ module bnq_tcunit_tb;
   logic [7:0] tc_reg_wstrb;
   logic [63:0] tc_reg_rdata;
   logic tc_engine_tready;
+  logic [1:0] tc_mode_rate;
   logic tc_play_idle;
   logic tc_capt_idle;
   logic tc_play_busy;
@@ -88,6 +89,7 @@ module bnq_tcunit_tb;
       .tc_reg_wstrb    (tc_reg_wstrb),
       .tc_reg_rdata    (tc_reg_rdata),
       .tc_engine_tready(tc_engine_tready),
+      .tc_mode_rate    (tc_mode_rate),
       .tc_play_idle    (tc_play_idle),
       .tc_capt_idle    (tc_capt_idle),
       .tc_play_busy    (tc_play_busy),
@@ -170,7 +172,8 @@ module bnq_tcunit_tb;
   // RUN SETTINGS
   int run_len;
   int run_loops;
-  int run_rate;
+  int run_rate;  // mode_rate driven before the start
+  int start_rate;  // mode_rate in the cycle of the last start write, the run's pace
   int run_fmt;
   int run_shift;
   int run_skip;
@@ -408,9 +411,9 @@ module bnq_tcunit_tb;
         fail($sformatf("played beat %0d beyond the run of %0d", k, run_beats));
       end else begin
         play_cycle[k] = cyc;
-        if (k > 0 && cyc - play_cycle[k-1] != longint'(1 << run_rate)) begin
+        if (k > 0 && cyc - play_cycle[k-1] != longint'(1 << start_rate)) begin
           fail($sformatf("beat %0d paced at %0d cycles, mode %0d", k, cyc - play_cycle[k-1],
-                         run_rate));
+                         start_rate));
         end
         if (tc_play_tdata !== play_word[b]) fail($sformatf("beat %0d carries the wrong word", k));
         if (tc_play_tuser !== (b == 0)) begin
@@ -419,11 +422,11 @@ module bnq_tcunit_tb;
         if (tc_play_tlast !== (k == run_beats - 1)) begin
           fail($sformatf("beat %0d tlast %b", k, tc_play_tlast));
         end
-        // In the cycle of an abort the pulses are held back.
-        if (!tc_run_abort && tc_play_first !== (k == 0)) begin
+        if (tc_run_abort) fail($sformatf("beat %0d presented in the cycle of an abort", k));
+        if (tc_play_first !== (k == 0)) begin
           fail($sformatf("beat %0d first pulse %b", k, tc_play_first));
         end
-        if (!tc_run_abort && tc_play_last !== (k == run_beats - 1)) begin
+        if (tc_play_last !== (k == run_beats - 1)) begin
           fail($sformatf("beat %0d last pulse %b", k, tc_play_last));
         end
         checks++;
@@ -505,20 +508,26 @@ module bnq_tcunit_tb;
   end
 
   // RUN END AND ABORT WATCH
+  // The run's rate is mode_rate in the cycle of the start write. A run is aborted by a write with
+  // RUN clear, by tready low, or in the first cycle in which mode_rate shows another rate, and
+  // RATE_CHANGE is expected when mode_rate differs in the cycle of the abort.
   bit busy_seen;
   longint fall_cycle;
-  longint first_tready_low;
-  bit abort_expected;
+  bit abort_rate;
 
   always @(posedge clk) begin
     if (rst_n) begin
       if (busy_seen && !tc_play_busy && fall_cycle < 0) fall_cycle = cyc;
       busy_seen = tc_play_busy;
+      if (!tc_play_busy && tc_reg_wr && tc_reg_addr == 8'h00 && tc_reg_wstrb[0] &&
+          tc_reg_wdata[0]) begin
+        start_rate = int'(tc_mode_rate);
+      end
       if (tc_play_busy && abort_cycle == longint'(1) << 62) begin
-        if (tc_reg_wr && tc_reg_addr == 8'h00 && tc_reg_wstrb[0] && !tc_reg_wdata[0]) begin
+        if ((tc_reg_wr && tc_reg_addr == 8'h00 && tc_reg_wstrb[0] && !tc_reg_wdata[0]) ||
+            !tc_engine_tready || int'(tc_mode_rate) != start_rate) begin
           abort_cycle = cyc;
-        end else if (!tc_engine_tready) begin
-          abort_cycle = cyc;
+          abort_rate  = int'(tc_mode_rate) != start_rate;
         end
       end
     end
@@ -531,6 +540,19 @@ module bnq_tcunit_tb;
     tc_reg_addr = addr;
     tc_reg_wdata = data;
     tc_reg_wstrb = strb;
+    @(negedge clk);
+    tc_reg_wr = 1'b0;
+  endtask
+
+  // A write in whose cycle mode_rate switches to rate.
+  task automatic reg_write_rate(input logic [7:0] addr, input logic [63:0] data,
+                                input logic [7:0] strb, input int rate);
+    @(negedge clk);
+    tc_reg_wr = 1'b1;
+    tc_reg_addr = addr;
+    tc_reg_wdata = data;
+    tc_reg_wstrb = strb;
+    tc_mode_rate = 2'(rate);
     @(negedge clk);
     tc_reg_wr = 1'b0;
   endtask
@@ -697,15 +719,22 @@ module bnq_tcunit_tb;
     transform_from(k, swap, rot_x, rot_y);
   endtask
 
-  task automatic start_run(input bit hold_idle);
+  // Starts a run at mode_rate run_rate. With start_rate_at 0 to 2, mode_rate switches to that
+  // rate in the cycle of the start write itself, which the run must follow. Bits [5:4] of the
+  // write, the former RATE field, carry junk and must be ignored.
+  task automatic start_run(input bit hold_idle, input int start_rate_at = -1,
+                           input int junk_rate = -1);
     logic [31:0] ctrl;
+    int junk;
     played = 0;
     emitted = 0;
     next_count_check = 0;
     next_lock_check = 0;
     out_queue.delete();
     abort_cycle = longint'(1) << 62;
+    abort_rate = 0;
     fall_cycle = -1;
+    tc_mode_rate = 2'(run_rate);
     for (int k = 0; k < run_beats; k++) begin
       if (($urandom % 1000) < slip_pct * 10) slip_at[k] = 1;
     end
@@ -719,9 +748,18 @@ module bnq_tcunit_tb;
       tc_play_idle = 1'b0;
       tc_capt_idle = 1'b0;
     end
-    ctrl = 32'h1 | (32'(run_capture) << 1) | (32'(run_compare) << 2) | (32'(run_rate) << 4) |
+    junk = junk_rate >= 0 ? junk_rate : int'($urandom % 4);
+    ctrl = 32'h1 | (32'(run_capture) << 1) | (32'(run_compare) << 2) | (32'(junk) << 4) |
         (32'(run_loops) << 8);
-    reg_write32(8'h00, ctrl);
+    if (start_rate_at >= 0) begin
+      reg_write_rate(8'h00, {32'd0, ctrl}, 8'h0F, start_rate_at);
+      run_rate = start_rate_at;
+    end else begin
+      reg_write32(8'h00, ctrl);
+    end
+    if (start_rate != run_rate) begin
+      fail($sformatf("start at mode_rate %0d seen as %0d", run_rate, start_rate));
+    end
   endtask
 
   task automatic wait_idle(input int limit);
@@ -734,12 +772,14 @@ module bnq_tcunit_tb;
     repeat (4) @(negedge clk);
   endtask
 
-  task automatic check_status(input bit done, input bit aborted, input bit refused);
+  task automatic check_status(input bit done, input bit aborted, input bit refused,
+                              input bit rate_change = 0);
     logic [31:0] status;
     reg_read32(8'h0C, status);
-    if (status[0] || status[1] !== done || status[2] !== aborted || status[3] !== refused) begin
-      fail($sformatf("status %h, expected done %b aborted %b refused %b", status, done, aborted,
-                     refused));
+    if (status[0] || status[1] !== done || status[2] !== aborted || status[3] !== refused ||
+        status[5] !== rate_change || status[7:6] !== 2'd0) begin
+      fail($sformatf("status %h, expected done %b aborted %b refused %b rate change %b", status,
+                     done, aborted, refused, rate_change));
     end
     checks++;
   endtask
@@ -779,8 +819,35 @@ module bnq_tcunit_tb;
       fail($sformatf("RUNNING fell at %0d, last beat left at %0d", fall_cycle,
                      out_cycle[run_beats-1]));
     end
-    check_status(1, 0, 0);
+    check_status(1, 0, 0, 0);
     check_results(drop_last ? run_beats - 2 : run_beats - 1, run_compare);
+  endtask
+
+  // Waits out an abort and checks its timing, that no beat was played in or after its cycle, the
+  // status and the results of the beats taken before it.
+  task automatic finish_abort(input bit rate_change);
+    int last_k;
+    wait_idle(run_beats * 4 + 4 * Latency);
+    if (abort_cycle == longint'(1) << 62) fail("no abort seen");
+    if (abort_rate !== rate_change) begin
+      fail($sformatf("abort with rate change %b, the test meant %b", abort_rate, rate_change));
+    end
+    if (fall_cycle != abort_cycle + DoneDelay) begin
+      fail($sformatf("RUNNING fell at %0d after an abort at %0d", fall_cycle, abort_cycle));
+    end
+    for (int k = 0; k < played; k++) begin
+      if (play_cycle[k] >= abort_cycle) begin
+        fail($sformatf("beat %0d played in cycle %0d, abort in cycle %0d", k, play_cycle[k],
+                       abort_cycle));
+      end
+    end
+    repeat (2 * Latency) @(negedge clk);
+    last_k = -1;
+    for (int k = 0; k < emitted; k++) if (out_cycle[k] < abort_cycle) last_k = k;
+    check_status(0, 1, 0, rate_change);
+    check_results(last_k, run_compare);
+    out_queue.delete();
+    checks += 2;
   endtask
 
   // SCENARIOS
@@ -897,7 +964,6 @@ module bnq_tcunit_tb;
   endtask
 
   task automatic run_abort(input bit by_tready, input int at_pct);
-    int last_k;
     int at_beat;
     setup(40 + int'($urandom % 40), 3, int'($urandom % 3), int'($urandom % 3), 24, 0, 1);
     err_pct = '{4, 4};
@@ -912,19 +978,7 @@ module bnq_tcunit_tb;
     end else begin
       reg_write32(8'h00, 32'h0);
     end
-    wait_idle(Latency * 4);
-    if (fall_cycle != abort_cycle + DoneDelay) begin
-      fail($sformatf("RUNNING fell at %0d after an abort at %0d", fall_cycle, abort_cycle));
-    end
-    for (int k = 0; k < played; k++) begin
-      if (play_cycle[k] > abort_cycle) fail($sformatf("beat %0d played after the abort", k));
-    end
-    repeat (2 * Latency) @(negedge clk);
-    last_k = -1;
-    for (int k = 0; k < emitted; k++) if (out_cycle[k] < abort_cycle) last_k = k;
-    check_status(0, 1, 0);
-    check_results(last_k, 1);
-    out_queue.delete();
+    finish_abort(0);
   endtask
 
   task automatic run_abort_waiting();
@@ -971,7 +1025,8 @@ module bnq_tcunit_tb;
     checks += 2;
   endtask
 
-  task automatic refuse(input string what, input int len, input int loops, input int rate,
+  // Bits [5:4] of the start write carry junk, which plays no part in the checks.
+  task automatic refuse(input string what, input int len, input int loops, input int junk,
                         input bit capture, input bit compare, input int shift, input int fmt,
                         input bit tready);
     logic [31:0] status;
@@ -980,12 +1035,13 @@ module bnq_tcunit_tb;
     reg_write32(8'h20, 32'(shift) | (32'(fmt) << 4));
     reg_write32(8'h04, 32'(len));
     tc_engine_tready = tready;
-    reg_write32(8'h00, 32'h1 | (32'(capture) << 1) | (32'(compare) << 2) | (32'(rate) << 4) |
+    reg_write32(8'h00, 32'h1 | (32'(capture) << 1) | (32'(compare) << 2) | (32'(junk) << 4) |
                 (32'(loops) << 8));
     tc_engine_tready = 1'b1;
     repeat (2) @(negedge clk);
     reg_read32(8'h0C, status);
-    if (status[0] || status[3] !== 1'b1 || status[2:1] !== status_before[2:1]) begin
+    if (status[0] || status[3] !== 1'b1 || status[2:1] !== status_before[2:1] ||
+        status[5] !== status_before[5]) begin
       fail($sformatf("start with %s: status %h before %h", what, status, status_before));
     end
     checks++;
@@ -995,18 +1051,18 @@ module bnq_tcunit_tb;
     logic [63:0] word;
     setup(16, 1, 0, 0, 0, 0, 1);
     refuse("TC_LEN 15", 15, 1, 0, 0, 0, 1, 0, 1);
-    refuse("TC_LEN 2049", 2049, 1, 0, 0, 0, 1, 0, 1);
-    refuse("LOOPS 0", 16, 0, 0, 0, 0, 1, 0, 1);
-    refuse("RATE 3", 16, 1, 3, 0, 0, 1, 0, 1);
-    refuse("CAPTURE and COMPARE", 16, 1, 0, 1, 1, 1, 0, 1);
+    refuse("TC_LEN 2049", 2049, 1, 3, 0, 0, 1, 0, 1);
+    refuse("LOOPS 0", 16, 0, 1, 0, 0, 1, 0, 1);
+    refuse("CAPTURE and COMPARE", 16, 1, 2, 1, 1, 1, 0, 1);
     refuse("SHIFT 0", 16, 1, 0, 0, 1, 0, 0, 1);
-    refuse("SHIFT 9", 16, 1, 0, 0, 1, 9, 0, 1);
+    refuse("SHIFT 9", 16, 1, 3, 0, 1, 9, 0, 1);
     refuse("FMT 3", 16, 1, 0, 0, 1, 4, 3, 1);
-    refuse("TREADY low", 16, 1, 0, 0, 0, 1, 0, 0);
-    // Register read-back, with TC_LEN and TC_CTRL written in one word.
-    reg_write(8'h00, {32'h0000_0ABC, 32'h0000_7F26}, 8'hFF);
+    refuse("TREADY low", 16, 1, 3, 0, 0, 1, 0, 0);
+    // Register read-back, with TC_LEN and TC_CTRL written in one word. Bits [7:3] of TC_CTRL, the
+    // former RATE field included, read 0.
+    reg_write(8'h00, {32'h0000_0ABC, 32'h0000_7FFE}, 8'hFF);
     reg_read(8'h00, word);
-    if (word !== {32'h0000_0ABC, 32'h0000_7F26}) fail($sformatf("word 0x00 reads %h", word));
+    if (word !== {32'h0000_0ABC, 32'h0000_7F06}) fail($sformatf("word 0x00 reads %h", word));
     reg_write(8'h08, 64'hFFFF_FFFF_FFFF_FFFF, 8'hFF);
     reg_read(8'h08, word);
     if (word[31:0] !== 32'h0000_FFFF) fail($sformatf("TC_SKIP reads %h", word[31:0]));
@@ -1033,6 +1089,126 @@ module bnq_tcunit_tb;
     checks += 6;
   endtask
 
+  // PACE AND RATE CHANGE
+  int paced[3];  // runs finished at each rate
+  int rate_aborts[7];  // aborts of run_rate_abort by kind
+
+  function automatic int other_rate(input int rate);
+    return (rate + 1 + int'($urandom % 2)) % 3;
+  endfunction
+
+  // The pace is that of mode_rate in the cycle of the start write, whatever mode_rate showed
+  // before and whatever bits [5:4] of the write hold. The stand-in checks every gap, across the
+  // pass ends as well.
+  task automatic run_pace(input int rate, input bit switch_at_start);
+    setup(16 + int'($urandom % 24), 2 + int'($urandom % 2),
+          switch_at_start ? other_rate(rate) : rate, int'($urandom % 3), 4 * int'($urandom % 4), 0,
+          1);
+    err_pct = '{2, 2};
+    start_run(0, switch_at_start ? rate : -1, 3 - rate);
+    finish_run();
+    if (start_rate == rate) paced[rate]++;
+    checks++;
+  endtask
+
+  // A run at mode_rate R is aborted by a change of mode_rate. Kinds: 0 in mid-pass, 1 in the cycle
+  // after the arrival of the first beat of a pass (a commit that lands there, pass 0 included), 2
+  // after the last beat played and before the run ends, 3 while the start waits for the
+  // memories, 4 in the cycle after the start write, 5 in the cycle of a write with RUN clear, 6
+  // after an abort by a write, which leaves RATE_CHANGE clear.
+  task automatic run_rate_abort(input int kind);
+    int len = 24 + int'($urandom % 40);
+    int loops = 3;
+    int rate = int'($urandom % 3);
+    int target;
+    setup(len, loops, rate, int'($urandom % 3), 4 * (1 + int'($urandom % 4)), 0, 1);
+    err_pct = '{3, 3};
+    start_run(kind == 3);
+    case (kind)
+      0: begin
+        target = 1 + int'($urandom % (run_beats - 2));
+        while (played < target) @(negedge clk);
+        repeat (int'($urandom % (1 << rate))) @(negedge clk);
+        tc_mode_rate = 2'(other_rate(rate));
+      end
+      1: begin
+        target = len * int'($urandom % loops);
+        while (played < target + 1) @(negedge clk);
+        tc_mode_rate = 2'(other_rate(rate));
+      end
+      2: begin
+        while (played < run_beats) @(negedge clk);
+        repeat (int'($urandom % (Latency - 1))) @(negedge clk);
+        tc_mode_rate = 2'(other_rate(rate));
+      end
+      3: begin
+        repeat (2 + int'($urandom % 6)) @(negedge clk);
+        tc_mode_rate = 2'(other_rate(rate));
+        repeat (2) @(negedge clk);
+        tc_play_idle = 1'b1;
+        tc_capt_idle = 1'b1;
+      end
+      4: begin
+        tc_mode_rate = 2'(other_rate(rate));
+      end
+      5: begin
+        target = int'($urandom % run_beats);
+        while (played < target) @(negedge clk);
+        reg_write_rate(8'h00, 64'h0, 8'h0F, other_rate(rate));
+      end
+      default: begin
+        target = int'($urandom % run_beats);
+        while (played < target) @(negedge clk);
+        reg_write32(8'h00, 32'h0);
+        repeat (int'($urandom % 8)) @(negedge clk);
+        tc_mode_rate = 2'(other_rate(rate));
+      end
+    endcase
+    finish_abort(kind != 6);
+    if ((kind == 3 || kind == 4) && played != 0) fail("playback after an abort before the first read");
+    rate_aborts[kind]++;
+  endtask
+
+  // RATE_CHANGE stays through a refused start and through a change of mode_rate between runs,
+  // clears at an accepted start, and stays clear after a run that ends normally.
+  task automatic run_rate_change_status();
+    logic [31:0] status;
+    run_rate_abort(0);
+    refuse("TC_LEN 15 after a rate change", 15, 1, 0, 0, 0, 1, 0, 1);
+    tc_mode_rate = 2'(other_rate(int'(tc_mode_rate)));
+    repeat (4) @(negedge clk);
+    reg_read32(8'h0C, status);
+    if (status[5:0] !== 6'b101100) fail($sformatf("status %h after a refused start", status));
+    setup(32, 2, int'($urandom % 3), 0, 8, 0, 1);
+    start_run(0);
+    reg_read32(8'h0C, status);
+    if (status[5:0] !== 6'b000001) fail($sformatf("status %h during a run", status));
+    finish_run();
+    tc_mode_rate = 2'(other_rate(run_rate));
+    repeat (4) @(negedge clk);
+    check_status(1, 0, 0, 0);
+    checks += 2;
+  endtask
+
+  // rst_n clears RATE_CHANGE with every other register, and sets mode_rate to 0 as the engine
+  // does.
+  task automatic run_rate_change_reset();
+    logic [31:0] status;
+    logic [63:0] word;
+    run_rate_abort(1);
+    @(negedge clk);
+    rst_n = 1'b0;
+    tc_mode_rate = 2'd0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+    reg_read32(8'h0C, status);
+    if (status !== 32'd0) fail($sformatf("status %h after rst_n", status));
+    reg_read(8'h00, word);
+    if (word !== 64'd0) fail($sformatf("word 0x00 reads %h after rst_n", word));
+    checks += 2;
+  endtask
+
   // WATCHDOG
   initial begin
     repeat (CycleLimit) @(posedge clk);
@@ -1050,6 +1226,7 @@ module bnq_tcunit_tb;
     tc_reg_wdata = 64'd0;
     tc_reg_wstrb = 8'd0;
     tc_engine_tready = 1'b1;
+    tc_mode_rate = 2'd0;
     tc_play_idle = 1'b1;
     tc_capt_idle = 1'b1;
     tc_play_ce = 1'b0;
@@ -1094,6 +1271,16 @@ module bnq_tcunit_tb;
     run_abort(1, 90);
     run_wait_for_idle();
     run_abort_waiting();
+    for (int rate = 0; rate < 3; rate++) begin
+      run_pace(rate, 0);
+      run_pace(rate, 1);
+    end
+    for (int kind = 0; kind < 7; kind++) begin
+      run_rate_abort(kind);
+      run_rate_abort(kind);
+    end
+    run_rate_change_status();
+    run_rate_change_reset();
 
     // COVERAGE OF THE SCENARIOS
     cases = 0;
@@ -1105,6 +1292,12 @@ module bnq_tcunit_tb;
     if (rot_ties == 0) fail("no rotation tie was resolved");
     if (assign_ties == 0) fail("no tie of straight against swapped was resolved");
     if (windows_dropped == 0) fail("no window was cut by the pass end");
+    for (int rate = 0; rate < 3; rate++) begin
+      if (paced[rate] < 2) fail($sformatf("only %0d runs paced at rate %0d", paced[rate], rate));
+    end
+    for (int kind = 0; kind < 7; kind++) begin
+      if (rate_aborts[kind] == 0) fail($sformatf("no rate abort of kind %0d", kind));
+    end
 
     $display("bnq_tcunit_tb: %0d checks, %0d errors, %0d windows closed, %0d dropped, ties %0d %0d",
              checks, errors, windows_closed, windows_dropped, rot_ties, assign_ties);
