@@ -209,7 +209,89 @@ which run on their own ``bnq_rst_sync``:
   ``bnq_tc_cmp``.
 
 The engine's input comes from ``bnq_tc_play`` while ``tc_play_busy`` is high,
-and from the ``s_axis`` ports otherwise.
+and from the ``s_axis`` ports otherwise. The engine's ``mode_rate`` goes out on
+the port of the same name and into ``bnq_tc_ctrl`` as ``tc_mode_rate``.
+
+Run control
+~~~~~~~~~~~
+
+``bnq_tc_ctrl`` holds the registers and a four-state run machine: idle, wait
+(accepted, the memories still finish the bursts accepted before the start),
+run, and drain (aborted, the beats taken still being counted).
+``tc_play_busy`` is high in every state but idle and is ``RUNNING``.
+
+================  ======================================================================
+Signal            Timing
+================  ======================================================================
+``tc_rate``       The run's rate: ``tc_mode_rate`` in the cycle of the accepted start
+                  write, held until the next accepted start. ``TC_CTRL[5:4]`` has no
+                  flop and reads 0.
+``tc_run_start``  One cycle, the first of the run state, when the playback memory is
+                  idle and, for a run that uses it, the capture memory as well
+``tc_run_abort``  Combinational, in the cycle of the cause, in the wait and run states
+                  only: a ``TC_CTRL`` write with byte 0 and RUN clear, ``s_axis_tready``
+                  of the engine low, or ``tc_mode_rate`` other than ``tc_rate``
+================  ======================================================================
+
+An abort moves the machine to drain for 7 cycles, so ``RUNNING`` reads 0 and
+``ABORTED`` reads 1 in the 8th cycle after the abort. ``tc_rate_abort_q``
+remembers whether ``tc_mode_rate`` differed from ``tc_rate`` in the cycle of
+the abort, whatever else aborted the run then, and becomes ``RATE_CHANGE``
+together with ``ABORTED``. A change of ``tc_mode_rate`` in drain or idle has no
+effect. An accepted start clears ``RATE_CHANGE`` with ``DONE``, ``ABORTED``
+and ``REFUSED``. ``tc_cap_done`` from ``bnq_tc_cap`` ends a run that was not
+aborted, and the machine is idle with ``DONE`` in the next cycle.
+
+A register read reaches ``bnq_tc_ctrl`` as ``tc_reg_rd`` with its word
+address. ``bnq_tc_ctrl`` registers the word at the end of that cycle from its
+flops as they are in it, and the slave takes the word one cycle later. A
+single read accepted on AR in cycle ``a``, with the read side idle and no
+register write waiting, raises ``tc_reg_rd`` in cycle ``a+2``, so it returns
+the registers as they are in cycle ``a+2``.
+
+Playback
+~~~~~~~~
+
+``bnq_tc_play`` issues one memory read every ``4/S`` cycles for the ``S`` of
+``tc_rate``, from ``tc_run_start`` until the last beat of the last pass, with
+no gap at a pass end. The word is in the read register two cycles after the
+read, and the beat is presented from a register in the next cycle, with
+frame start on beat 0 of every pass and ``tlast`` on the last beat of the run.
+``tc_play_tvalid`` is that register gated by ``!tc_run_abort``, so no beat
+reaches the engine in the cycle of an abort. The abort also stops the reads
+and drops the beats in flight. The gate is a combinational path from the
+engine's ``mode_rate`` and ``s_axis_tready`` back to its ``s_axis_tvalid``.
+Neither output depends on ``s_axis_tvalid``, so the path forms no loop.
+``tc_play_first`` and ``tc_play_last`` mark the first and last played beats of
+the run, in the cycle the engine takes them.
+
+Capture and compare
+~~~~~~~~~~~~~~~~~~~
+
+``bnq_tc_cap`` arms L cycles after ``tc_play_first`` and takes every output
+beat from then on (``tc_taken``), and ends the run L cycles after
+``tc_play_last``, whether or not that beat left the engine.
+``tc_run_abort`` masks ``tc_taken`` in its own cycle and disarms the unit, so
+no beat is taken from the cycle of the abort on. A taken beat is written to
+the capture memory one cycle later, or enters ``bnq_tc_cmp``. ``tc_cap_done``
+is raised 7 cycles after the end, and the state register of ``bnq_tc_ctrl``
+adds the eighth. By then every taken beat is stored and counted. An abort in
+the wait state clears the results as the start would have.
+
+With ``COMPARE`` set, the reference reader runs ahead of the output beats
+through a four-entry queue of level indices, so the one-port memory keeps up
+with one beat a clock across the pass wrap. ``bnq_tc_cmp`` registers the beat
+and its reference word, slices every component in the next stage and matches
+the 16 cases (output polarization, reference polarization, rotation) in the
+third. Its counters show the beat 8 cycles after it was taken. The lock chosen
+at the close of a window shows in ``ROT_X``, ``ROT_Y`` and ``SWAP`` 7 cycles
+after the beat that closes it was taken, in time for the next beat counted.
+
+The comparator takes component ``c`` (0 I, 1 Q) of polarization ``p`` of
+symbol ``i`` from bit ``i * SYMBOL_W + p * POL_W + c * BNQ_OUT_W`` of the
+output beat, with ``POL_W = 2 * BNQ_OUT_W`` and
+``SYMBOL_W = BNQ_POLS * POL_W``. The number of symbols in a beat is
+``BNQ_M_TDATA_W / SYMBOL_W``.
 
 Memory ports
 ~~~~~~~~~~~~
