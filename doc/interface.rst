@@ -973,13 +973,19 @@ engine dropped it. Each beat taken is stored and counted within 8 cycles, so
 memories stay in use until then.
 
 A run is aborted by a write with RUN clear, when ``s_axis_tready`` falls (a
-datapath reset, ``CTRL.ENABLE`` cleared), or when ``mode_rate`` changes. Playback stops at once, and capture
-and compare take no beat from the cycle of the abort on. The beats taken
-before are stored and counted, and 8 cycles after the abort ``RUNNING`` falls
-and ``ABORTED`` is set. The counters then keep their values. The cycle of the
-abort is the one in which the write reaches the registers, the first one
-with ``s_axis_tready`` low, or the first one in which ``mode_rate`` shows the
-new rate. An abort other than by a datapath reset leaves the
+datapath reset, ``CTRL.ENABLE`` cleared), or when ``mode_rate`` changes. The
+cycle of the abort is the one in which the write reaches the registers, the
+first one with ``s_axis_tready`` low, or the first one after the start in
+which ``mode_rate`` shows another rate than in the cycle of the start, also
+while the run waits for its first memory read. Playback stops at once: no
+beat is played in the cycle of the abort or after it. Capture and
+compare take no beat from the cycle of the abort on. The beats taken before
+are stored and counted, and 8 cycles after the abort ``RUNNING`` falls and
+``ABORTED`` is set. ``RATE_CHANGE`` is set with it when ``mode_rate`` shows
+another rate in the cycle of the abort, whatever else aborts the run in that
+cycle. A change of ``mode_rate`` after the cycle of the abort, or while no run
+is running, neither aborts nor sets ``RATE_CHANGE``. The counters then keep
+their values. An abort other than by a datapath reset leaves the
 engine's stream open without ``tlast``, so the outputs of the last beats
 played can leave late and only once later input arrives (see `Latency and
 release`_). Software issues a datapath reset before the next run to discard
