@@ -56,8 +56,10 @@ An input transfer happens in a cycle with ``s_axis_tvalid`` and
 
 ``mode_rate`` lets a source pace itself by the mode. It shows ``MODE.RATE`` of
 the current epoch, and changes in the cycle after the arrival of the beat that
-lands an epoch with another rate. Both resets leave the current epoch in force,
-so ``rst_n`` sets it to 0 (mode 4) and the datapath reset keeps it.
+lands an epoch with another rate. A frame start that later replaces that beat
+does not move the change. ``rst_n`` returns the settings to their reset values,
+so ``mode_rate`` reads 0 (mode 4) after it. The datapath reset keeps the
+current epoch and ``mode_rate``.
 
 Test-chip build (``bnq_tc_top``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -103,7 +105,7 @@ Rate modes and the slot stream
 ------------------------------
 
 ``MODE.RATE`` selects how many symbols per polarization the engine handles in
-one clock: S = 4, 2 or 1 (1.6, 0.8 or 0.4 GBd at 400 MHz). The datapath moves
+one clock: codes 0, 1 and 2 give S = 4, 2 and 1 (1.6, 0.8 or 0.4 GBd at 400 MHz). The datapath moves
 at most one slot per clock. A slot holds S consecutive symbols (2S samples) of
 each polarization. An input beat is cut into 4/S slots: slot ``q`` of a beat
 holds samples ``2Sq`` to ``2Sq+2S-1``.
@@ -276,7 +278,7 @@ to the next commit. The tap registers are locked from acceptance until
 ``STATUS.BUSY`` falls: writes to them get ``PSLVERR`` and change nothing.
 
 The pending set lands on the first beat with frame start that arrives in a
-cycle after the acceptance and is not dropped, provided that beat starts a
+cycle after the acceptance and is not dropped by an overrun, provided that beat starts a
 stream or at least 16 beats of the current segment arrived before it
 (otherwise on the next frame start that meets this). These two rules keep
 every segment at least 64 symbols long, so no window ever spans more than two
@@ -330,7 +332,7 @@ synchronizer is active, ``s_axis_tready`` is low and APB transfers wait with
 until the synchronizer releases (two cycles) and then completes normally.
 
 ``CTRL.DP_RESET`` is the datapath reset. Take ``t`` as the cycle of the write
-that sets it. From cycle ``t+1``, ``s_axis_tready`` is low and
+that takes it from 0 to 1. A write that leaves it at 1 changes nothing. From cycle ``t+1``, ``s_axis_tready`` is low and
 ``m_axis_tvalid`` stays low until new beats have come through, so beats whose
 release time is not yet reached are lost. The waiting input beat, and a beat
 whose cutting would start after cycle ``t``, are dropped. Every beat whose
@@ -363,10 +365,14 @@ The first beat after ``DP_RESET`` returns to 0 can arrive two cycles after the
 write that clears it, and no earlier than cycle ``t+259``.
 
 ``STATUS.DP_RESET`` shows the whole datapath reset, drain included. It is 1
-from cycle ``t+1`` and falls in the first cycle in which a beat can arrive
-again, that is in cycle ``max(t+259, c+2)`` for a clearing write in cycle
-``c``. It does not depend on ``CTRL.ENABLE``. Software that clears
+from cycle ``t+1`` and falls in the first cycle in which ``s_axis_tready`` can
+be high again whatever ``CTRL.ENABLE`` is, that is in cycle
+``max(t+259, c+2)`` for a clearing write in cycle ``c``. Software that clears
 ``DP_RESET`` polls this bit before the stream starts again.
+
+A write that sets ``DP_RESET`` again while ``STATUS.DP_RESET`` is still 1
+starts the count again: every rule above then holds with ``t`` taken as the
+cycle of that write.
 
 AGC
 ---
@@ -674,8 +680,12 @@ Registers
 All registers are 32 bits. Unlisted bits read 0 and ignore writes. An access to
 an unmapped address gets ``PSLVERR``, returns 0 and has no effect. Every
 ``PSLVERR`` (unmapped address, locked tap or bank write) sets ``ERR.APB``.
-Writes to read-only registers are ignored without an error. Reads take one wait state, bank writes take several (a bank write
-is a read-modify-write of one 256-bit word).
+Writes to read-only registers are ignored without an error. Reads take one
+wait state, bank writes take several (a bank write is a read-modify-write of
+one 256-bit word). A read returns the value the register holds in the first
+cycle of its access phase, the cycle after the setup phase. A register write
+takes effect at the end of the cycle in which ``pready`` is high, and that
+cycle is the cycle of the write in every timing rule of this document.
 
 Control and status
 ~~~~~~~~~~~~~~~~~~
@@ -768,7 +778,7 @@ count or carries it over.
 ========  ======================  ==============================================
 Offset    Name                    Counts
 ========  ======================  ==============================================
-0x100     ``CNT_OVERRUN``         dropped input beats
+0x100     ``CNT_OVERRUN``         input beats dropped by an overrun
 0x104     ``CNT_LATE``            late output beats
 0x108     ``CNT_SLIP_X``          slots with the X slip flag
 0x10C     ``CNT_SLIP_Y``          slots with the Y slip flag
@@ -887,10 +897,12 @@ channels run at the same time. Each moves one data beat per clock where its
 memory is free, and a new burst is accepted while the previous one finishes.
 Reads return the whole 64-bit lane of the addressed word, whatever the size.
 A read beat of a register returns the value that the register holds in the
-cycle in which the beat is issued. For a read burst accepted in cycle ``a``
+cycle in which the slave reads it. For a read burst accepted in cycle ``a``
 while the read channel is idle and no write burst to the registers is in
-progress, the first beat is issued in cycle ``a+2`` and each later beat one
-cycle after the one before while ``rready`` stays high. Software and the
+progress, the first beat is read in cycle ``a+2`` and each later beat one
+cycle after the one before while ``rready`` stays high. A write beat reaches
+a register in the cycle after its W handshake, while the B channel has room
+for the burst's response. Software and the
 testbench can therefore time a status bit to the cycle.
 
 Both memories are built of one-port macros of 256-bit words. A write of fewer
@@ -928,7 +940,12 @@ written data.
 Runs
 ~~~~
 
-Writing ``TC_CTRL`` with RUN set starts a run when none is running. The start
+Unlisted bits of the test-chip registers read 0 and ignore writes.
+
+Writing ``TC_CTRL`` with RUN set starts a run when none is running. The cycle
+of the start is the cycle in which that write reaches the registers. A write
+with RUN set while a run is running neither starts a run nor sets
+``REFUSED``. The start
 is refused, ``TC_STATUS.REFUSED`` is set and no run starts, when
 ``TC_LEN`` is outside 16..2048, ``LOOPS`` is 0, ``CAPTURE`` and
 ``COMPARE`` are both set, ``COMPARE`` is set with a ``TC_SLICE.SHIFT`` outside
@@ -946,8 +963,9 @@ During a run the playback memory is in use, and the capture memory is in use
 when ``CAPTURE`` or ``COMPARE`` is set. ``TC_CTRL``, ``TC_LEN``, ``TC_SKIP``
 and ``TC_SLICE`` keep their values when written during a run (the write gets
 ``OKAY``), with one exception: a write of ``TC_CTRL`` with RUN clear aborts
-the run. The stream input ports are
-ignored during a run, and ``m_axis`` shows the engine's output as always.
+the run. The stream input ports are ignored from the cycle after the start
+until ``RUNNING`` falls, and ``s_axis_tready`` is low in those cycles.
+``m_axis`` shows the engine's output as always.
 
 Playback sends beats ``0`` to ``TC_LEN - 1`` once per pass, ``LOOPS`` passes
 in all, with no gap between passes. The pace is that of the engine's mode:
@@ -962,7 +980,15 @@ the stream build. When it changes the rate, the playback pace no longer
 matches the mode, so the run is aborted (see below) and
 ``TC_STATUS.RATE_CHANGE`` is set with ``ABORTED``. The output beats taken
 before the abort all belong to the old rate. A commit that is pending when
-the run starts behaves the same on the first played beat.
+the run starts lands on the first played frame start that the rules of
+`Settings, commit and epochs`_ allow, with the same outcome. A beat that the
+stream ports deliver in the cycle of the start still enters the engine, and
+when it lands a rate change the run aborts while it waits for its first
+memory read. Software that needs a whole run at one rate checks that
+``STATUS.BUSY`` is 0 before the start. On a test chip whose stream ports are
+idle only played beats can land a commit, so a rate change is landed by a
+run that aborts with ``RATE_CHANGE``, after which software issues a datapath
+reset and starts the measured run.
 
 Capture and compare take the output beats from the one that leaves L cycles
 after the first played beat. Output beat ``k`` of the run is the output of
@@ -983,9 +1009,11 @@ compare take no beat from the cycle of the abort on. The beats taken before
 are stored and counted, and 8 cycles after the abort ``RUNNING`` falls and
 ``ABORTED`` is set. ``RATE_CHANGE`` is set with it when ``mode_rate`` shows
 another rate in the cycle of the abort, whatever else aborts the run in that
-cycle. A change of ``mode_rate`` after the cycle of the abort, or while no run
-is running, neither aborts nor sets ``RATE_CHANGE``. The counters then keep
-their values. An abort other than by a datapath reset leaves the
+cycle. A run is running until ``RUNNING`` falls, so a cause in the 8 cycles
+after its last output beat was due still aborts it, and ``ABORTED`` is then
+set instead of ``DONE``. A cause after the cycle of the abort, or a change of
+``mode_rate`` while no run is running, changes nothing. The counters then
+keep their values. An abort other than by a datapath reset leaves the
 engine's stream open without ``tlast``, so the outputs of the last beats
 played can leave late and only once later input arrives (see `Latency and
 release`_). Software issues a datapath reset before the next run to discard
