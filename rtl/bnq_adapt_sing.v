@@ -13,8 +13,10 @@ module bnq_adapt_sing (
   `include "bnq_defs.vh"
 
   localparam SING_GROUP = 3;  // tap positions per cycle
+  localparam SING_GROUPS = 5;  // 15 positions in groups of three
+  localparam SING_GROUP_BITS = SING_GROUP * 4 * 2 * BNQ_TAP_W;  // three positions of the four filters
   localparam SING_GRP_W = 3;
-  localparam [SING_GRP_W-1:0] SING_LAST_GRP = 3'd4;  // 15 positions in groups of three
+  localparam [SING_GRP_W-1:0] SING_LAST_GRP = 3'd4;
   localparam SING_THR_W = 4;
   localparam SING_PROD_W = 2 * BNQ_TAP_W;
   localparam SING_TERM_W = SING_PROD_W + 2;  // four products of one tap
@@ -77,6 +79,41 @@ module bnq_adapt_sing (
   assign sing_hit  = sing_hit_q;
 
   // STAGE 1: TAP SELECT
+  // Each group is gathered from the tap bus with constant indices, so no read can leave the bus. The
+  // counter rests at the group after the last one between checks, and that value selects group 0.
+  wire [SING_GROUPS*SING_GROUP_BITS-1:0] sing_group_taps;
+  reg [SING_GROUP_BITS-1:0] sing_sel;
+  genvar group;
+  genvar group_tap;
+  genvar group_filt;
+  genvar group_comp;
+
+  generate
+    for (group = 0; group < SING_GROUPS; group = group + 1) begin : g_group
+      for (group_tap = 0; group_tap < SING_GROUP; group_tap = group_tap + 1) begin : g_tap
+        for (group_filt = 0; group_filt < 4; group_filt = group_filt + 1) begin : g_filt
+          for (group_comp = 0; group_comp < 2; group_comp = group_comp + 1) begin : g_comp
+            localparam POSITION = group * SING_GROUP + group_tap;
+            localparam BUS_INDEX = (group_filt * BNQ_NTAPS + POSITION) * 2 + group_comp;
+            localparam GROUP_INDEX = (group_tap * 4 + group_filt) * 2 + group_comp;
+            assign sing_group_taps[group*SING_GROUP_BITS+GROUP_INDEX*BNQ_TAP_W+:BNQ_TAP_W] =
+                sing_taps[BUS_INDEX*BNQ_TAP_W+:BNQ_TAP_W];
+          end
+        end
+      end
+    end
+  endgenerate
+
+  always @(*) begin
+    case (sing_grp_q)
+      3'd1: sing_sel = sing_group_taps[1*SING_GROUP_BITS+:SING_GROUP_BITS];
+      3'd2: sing_sel = sing_group_taps[2*SING_GROUP_BITS+:SING_GROUP_BITS];
+      3'd3: sing_sel = sing_group_taps[3*SING_GROUP_BITS+:SING_GROUP_BITS];
+      3'd4: sing_sel = sing_group_taps[4*SING_GROUP_BITS+:SING_GROUP_BITS];
+      default: sing_sel = sing_group_taps[0+:SING_GROUP_BITS];
+    endcase
+  end
+
   reg signed [BNQ_TAP_W-1:0] sing_h_s1[0:SING_GROUP-1][0:3][0:1];
   integer tap;
   integer filt;
@@ -86,7 +123,7 @@ module bnq_adapt_sing (
     for (tap = 0; tap < SING_GROUP; tap = tap + 1) begin
       for (filt = 0; filt < 4; filt = filt + 1) begin
         for (comp = 0; comp < 2; comp = comp + 1) begin
-          sing_h_s1[tap][filt][comp] <= sing_taps[((filt*BNQ_NTAPS+sing_grp_q*SING_GROUP+tap)*2+comp)*BNQ_TAP_W+:BNQ_TAP_W];
+          sing_h_s1[tap][filt][comp] <= sing_sel[((tap*4+filt)*2+comp)*BNQ_TAP_W+:BNQ_TAP_W];
         end
       end
     end
