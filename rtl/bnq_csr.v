@@ -18,6 +18,7 @@ module bnq_csr (
     csr_taps,
     csr_enable,
     csr_dp_rst_n,
+    drain_hold,
     csr_epoch,
     csr_land_ok,
     csr_cnt_clear,
@@ -78,6 +79,7 @@ module bnq_csr (
   output wire [BNQ_TAPS_W-1:0] csr_taps;
   output wire csr_enable;
   output wire csr_dp_rst_n;
+  input wire drain_hold;
   output wire csr_epoch;
   output wire csr_land_ok;
   output wire csr_cnt_clear;
@@ -137,6 +139,7 @@ module bnq_csr (
   wire csr_pending;
   wire csr_busy;
   wire [1:0] csr_bank_lock;
+  wire csr_dp_status;
 
   bnq_csr_apb u_apb (
       .clk            (clk),
@@ -198,6 +201,7 @@ module bnq_csr (
       .csr_busy              (csr_busy),
       .csr_pending           (csr_pending),
       .csr_epoch             (csr_epoch),
+      .csr_dp_status         (csr_dp_status),
       .csr_commit_go         (csr_commit_go),
       .csr_check_range_bad   (csr_check_range_bad),
       .csr_check_budget_bad  (csr_check_budget_bad),
@@ -220,6 +224,7 @@ module bnq_csr (
       .csr_commit_go         (csr_commit_go),
       .csr_ctrl_dp_reset_q   (csr_ctrl_dp_reset_q),
       .csr_ctrl_dp_reset_next(csr_ctrl_dp_reset_next),
+      .drain_hold            (drain_hold),
       .in_land               (in_land),
       .in_fresh              (in_fresh),
       .out_epoch_done        (out_epoch_done),
@@ -230,7 +235,8 @@ module bnq_csr (
       .csr_pending           (csr_pending),
       .csr_busy              (csr_busy),
       .csr_land_ok           (csr_land_ok),
-      .csr_bank_lock         (csr_bank_lock)
+      .csr_bank_lock         (csr_bank_lock),
+      .csr_dp_status         (csr_dp_status)
   );
 
   // OUTPUTS

@@ -7,6 +7,7 @@ module bnq_csr_epoch (
     csr_commit_go,
     csr_ctrl_dp_reset_q,
     csr_ctrl_dp_reset_next,
+    drain_hold,
     in_land,
     in_fresh,
     out_epoch_done,
@@ -17,7 +18,8 @@ module bnq_csr_epoch (
     csr_pending,
     csr_busy,
     csr_land_ok,
-    csr_bank_lock
+    csr_bank_lock,
+    csr_dp_status
 );
 
   `include "bnq_defs.vh"
@@ -33,6 +35,7 @@ module bnq_csr_epoch (
   input wire csr_commit_go;
   input wire csr_ctrl_dp_reset_q;
   input wire csr_ctrl_dp_reset_next;
+  input wire drain_hold;  // the datapath reset or its drain holds the input
   input wire in_land;
   input wire in_fresh;
   input wire out_epoch_done;
@@ -47,6 +50,7 @@ module bnq_csr_epoch (
   output wire csr_busy;
   output wire csr_land_ok;
   output wire [1:0] csr_bank_lock;
+  output wire csr_dp_status;
 
   // EPOCH STATE
   reg csr_epoch_q;
@@ -123,6 +127,22 @@ module bnq_csr_epoch (
       end
     end
   end
+
+  // DATAPATH RESET STATUS
+  // STATUS.DP_RESET rises with CTRL.DP_RESET and falls only when the drain lets the input go, which can
+  // be up to 257 cycles after CTRL.DP_RESET is cleared. The input is also held after rst_n, so the flag
+  // keeps that hold out of the status.
+  reg csr_dp_status_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_dp_status_q <= 1'b0;
+    end else begin
+      csr_dp_status_q <= csr_ctrl_dp_reset_next || (csr_dp_status_q && drain_hold);
+    end
+  end
+
+  assign csr_dp_status = csr_dp_status_q && drain_hold;
 
   assign csr_epoch = csr_epoch_q;
   assign csr_pending = csr_pending_q;

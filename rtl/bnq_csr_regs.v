@@ -26,6 +26,7 @@ module bnq_csr_regs (
     csr_busy,
     csr_pending,
     csr_epoch,
+    csr_dp_status,
     csr_commit_go,
     csr_check_range_bad,
     csr_check_budget_bad,
@@ -81,6 +82,7 @@ module bnq_csr_regs (
   input wire csr_busy;
   input wire csr_pending;
   input wire csr_epoch;
+  input wire csr_dp_status;
   input wire csr_commit_go;
   output wire csr_check_range_bad;
   output wire csr_check_budget_bad;
@@ -245,7 +247,7 @@ module bnq_csr_regs (
       csr_local_rdata = {28'd0, csr_snap_hold_q, 1'b0, csr_ctrl_dp_reset_q, csr_ctrl_enable_q};
       BNQ_REG_STATUS[15:2]:
       csr_local_rdata = {
-        25'd0, csr_ctrl_dp_reset_q, adapt_dd, mlp_bank && mlp_loaded, mlp_loaded, csr_epoch, csr_pending, csr_busy
+        25'd0, csr_dp_status, adapt_dd, mlp_bank && mlp_loaded, mlp_loaded, csr_epoch, csr_pending, csr_busy
       };
       BNQ_REG_ERR[15:2]: csr_local_rdata = {{(32 - BNQ_ERR_BITS) {1'b0}}, csr_err_q};
       BNQ_REG_IRQ_EN[15:2]: csr_local_rdata = {{(32 - BNQ_ERR_BITS) {1'b0}}, csr_irq_en_q};

@@ -9,8 +9,9 @@ module bnq_rst_drain (
 
   `include "bnq_defs.vh"
 
-  localparam DRAIN_W = 9;
-  localparam [DRAIN_W-1:0] DRAIN_LAST = BNQ_DP_DRAIN - 2;
+  localparam AGE_W = 9;
+  localparam [AGE_W-1:0] AGE_DRAIN_LAST = BNQ_DP_DRAIN - 1;  // cycle t+256 for a set in cycle t
+  localparam [AGE_W-1:0] AGE_RESET_LAST = BNQ_DP_DRAIN + 1;  // cycle t+258
 
   localparam STATE_W = 2;
   localparam [STATE_W-1:0] STATE_IDLE = 2'd0;
@@ -28,38 +29,50 @@ module bnq_rst_drain (
   // finished, and only then is reset. The reset lasts at least two cycles, so that the bound checkers
   // of the units see it through a sampling edge. After rst_n there is nothing to drain.
   reg [STATE_W-1:0] drain_state_q;
-  reg [DRAIN_W-1:0] drain_count_q;
+  reg [AGE_W-1:0] drain_age_q;  // cycles since the cycle after the last set, saturating
   reg drain_dp_rst_n_q;
   reg drain_armed_q;  // the request was off in the last cycle, so a new one drains first
+  reg drain_reset_seen_q;  // the reset already held in the last cycle
   reg [STATE_W-1:0] drain_state_next;
+
+  // A set that comes while an earlier one is still draining or resetting restarts the count, so the
+  // input stays held until 259 cycles after the latest set, as for a set from idle.
+  wire drain_set = drain_armed_q && !csr_dp_rst_n;
+  wire drain_aged = drain_age_q == AGE_RESET_LAST;
 
   always @(*) begin
     drain_state_next = drain_state_q;
     case (drain_state_q)
       STATE_IDLE: begin
-        if (!csr_dp_rst_n) drain_state_next = drain_armed_q ? STATE_DRAIN : STATE_RESET;
+        if (drain_set) drain_state_next = STATE_DRAIN;
+        else if (!csr_dp_rst_n) drain_state_next = STATE_RESET;
       end
       STATE_DRAIN: begin
-        if (drain_count_q == DRAIN_LAST) drain_state_next = STATE_RESET;
+        if (!drain_set && (drain_age_q == AGE_DRAIN_LAST)) drain_state_next = STATE_RESET;
       end
       default: begin
-        if (csr_dp_rst_n && (drain_count_q != {DRAIN_W{1'b0}})) drain_state_next = STATE_IDLE;
+        if (csr_dp_rst_n && drain_reset_seen_q && drain_aged) drain_state_next = STATE_IDLE;
       end
     endcase
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      drain_state_q    <= STATE_IDLE;
-      drain_count_q    <= {DRAIN_W{1'b0}};
-      drain_dp_rst_n_q <= 1'b0;
-      drain_armed_q    <= 1'b0;
+      drain_state_q      <= STATE_IDLE;
+      drain_age_q        <= AGE_RESET_LAST;
+      drain_dp_rst_n_q   <= 1'b0;
+      drain_armed_q      <= 1'b0;
+      drain_reset_seen_q <= 1'b0;
     end else begin
-      drain_armed_q    <= csr_dp_rst_n;
-      drain_state_q    <= drain_state_next;
-      drain_count_q    <= (drain_state_next != drain_state_q || drain_state_q == STATE_IDLE) ? {DRAIN_W{1'b0}}
-          : drain_count_q + 1'b1;
-      drain_dp_rst_n_q <= drain_state_next != STATE_RESET;
+      drain_armed_q      <= csr_dp_rst_n;
+      drain_state_q      <= drain_state_next;
+      drain_reset_seen_q <= drain_state_q == STATE_RESET;
+      drain_dp_rst_n_q   <= drain_state_next != STATE_RESET;
+      if (drain_set) begin
+        drain_age_q <= {{(AGE_W - 1) {1'b0}}, 1'b1};
+      end else if (!drain_aged) begin
+        drain_age_q <= drain_age_q + 1'b1;
+      end
     end
   end
 

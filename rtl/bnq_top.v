@@ -176,6 +176,7 @@ module bnq_top (
       .csr_taps      (csr_taps),
       .csr_enable    (csr_enable),
       .csr_dp_rst_n  (dp_rst_n),
+      .drain_hold    (drain_hold),
       .csr_epoch     (csr_epoch),
       .csr_land_ok   (csr_land_ok),
       .csr_cnt_clear (csr_cnt_clear),

@@ -44,6 +44,8 @@ module bnq_csr_tb;
   logic [BNQ_TAPS_W-1:0] csr_taps;
   logic csr_enable;
   logic csr_dp_rst_n;
+  logic drain_hold;
+  logic drain_dp_rst_n;
   logic csr_epoch;
   logic csr_land_ok;
   logic csr_cnt_clear;
@@ -133,6 +135,7 @@ module bnq_csr_tb;
       .csr_taps      (csr_taps),
       .csr_enable    (csr_enable),
       .csr_dp_rst_n  (csr_dp_rst_n),
+      .drain_hold    (drain_hold),
       .csr_epoch     (csr_epoch),
       .csr_land_ok   (csr_land_ok),
       .csr_cnt_clear (csr_cnt_clear),
@@ -163,6 +166,15 @@ module bnq_csr_tb;
       .mon_sat_evt   (mon_sat_evt),
       .mlp_loaded    (mlp_loaded),
       .mlp_bank      (mlp_bank)
+  );
+
+  // The drain runs as in the engine, so that STATUS.DP_RESET can be timed against the rule.
+  bnq_rst_drain u_drain (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .csr_dp_rst_n  (csr_dp_rst_n),
+      .drain_hold    (drain_hold),
+      .drain_dp_rst_n(drain_dp_rst_n)
   );
 
   bnq_mon u_mon (
@@ -237,6 +249,80 @@ module bnq_csr_tb;
   wire hook_cycle = psel && penable && pready && pwrite && (paddr == hook_addr);
   assign tb_sat_agc = hook_sat && hook_cycle;
   assign in_overrun = tb_overrun || (hook_overrun && hook_cycle);
+
+  // DATAPATH RESET STATUS REFERENCE
+  // STATUS.DP_RESET is 1 from cycle t+1 after the write that sets CTRL.DP_RESET (cycle t) and falls in
+  // cycle max(t+259, c+2) for the clearing write in cycle c. A set before the fall restarts the rule.
+  // Edges are taken before the flops update, so every value seen at an edge is that of the cycle the
+  // edge ends, numbered tb_cycle.
+  localparam longint NoFall = 64'h7FFF_FFFF_FFFF_FFFF;
+
+  longint tb_cycle;
+  logic ref_ctrl;  // CTRL.DP_RESET as written
+  longint ref_set;  // cycle of the last setting write, -1 for none
+  longint ref_fall;  // cycle in which the status falls, NoFall while CTRL.DP_RESET is 1
+  longint obs_set;
+  longint obs_clear;
+  longint obs_rise;
+  longint obs_fall;
+  longint obs_read_sample;  // first access cycle of the last read, in which its register is sampled
+  logic obs_status;
+  logic access_open;
+  int status_mismatches;
+
+  function automatic logic ref_status(longint cycle);
+    return (ref_set >= 0) && (cycle >= ref_set + 1) && (cycle < ref_fall);
+  endfunction
+
+  initial begin
+    tb_cycle = 0;
+    status_mismatches = 0;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ref_ctrl    = 1'b0;
+      ref_set     = -1;
+      ref_fall    = NoFall;
+      obs_status  = 1'b0;
+      access_open = 1'b0;
+    end else begin
+      if (u_csr.csr_dp_status !== ref_status(tb_cycle)) begin
+        status_mismatches++;
+        if (status_mismatches <= 10) begin
+          fail($sformatf(
+               "cycle %0d: STATUS.DP_RESET %b, expected %b (set %0d, fall %0d)",
+               tb_cycle,
+               u_csr.csr_dp_status,
+               ref_status(
+                   tb_cycle
+               ),
+               ref_set,
+               ref_fall
+               ));
+        end
+      end
+      if (u_csr.csr_dp_status === 1'b1 && !obs_status) obs_rise = tb_cycle;
+      if (u_csr.csr_dp_status === 1'b0 && obs_status) obs_fall = tb_cycle;
+      obs_status = u_csr.csr_dp_status === 1'b1;
+
+      if (psel && penable && !pwrite && !access_open) obs_read_sample = tb_cycle;
+      access_open = psel && penable && !pready;
+
+      if (psel && penable && pready && pwrite && !pslverr && paddr[15:2] == BNQ_REG_CTRL[15:2]) begin
+        if (pwdata[BNQ_CTRL_DP_RESET] && !ref_ctrl) begin
+          ref_set  = tb_cycle;
+          ref_fall = NoFall;
+          obs_set  = tb_cycle;
+        end else if (!pwdata[BNQ_CTRL_DP_RESET] && ref_ctrl) begin
+          ref_fall  = (ref_set + 259 > tb_cycle + 2) ? ref_set + 259 : tb_cycle + 2;
+          obs_clear = tb_cycle;
+        end
+        ref_ctrl = pwdata[BNQ_CTRL_DP_RESET];
+      end
+    end
+    tb_cycle++;
+  end
 
   // WEIGHT BANK STUB
   logic [31:0] bank_mem[1024];
@@ -1044,6 +1130,145 @@ module bnq_csr_tb;
     clear_err();
   endtask
 
+  // TEST: DATAPATH RESET STATUS
+  // A task returns early in a cycle, so an access started there has its first access phase, and for a
+  // write its completion, in the next cycle.
+  task automatic to_cycle(input longint cycle);
+    check(tb_cycle <= cycle, $sformatf(
+          "schedule: cycle %0d already passed (now %0d)", cycle, tb_cycle));
+    while (tb_cycle < cycle) begin
+      @(posedge clk);
+      #0.3ns;
+    end
+  endtask
+
+  task automatic ctrl_at(input longint cycle, input logic [31:0] data);
+    to_cycle(cycle - 1);
+    wr(BNQ_REG_CTRL, data);
+  endtask
+
+  task automatic status_at(input longint cycle, input logic expected, input string what);
+    logic [31:0] data;
+    to_cycle(cycle - 1);
+    rd(BNQ_REG_STATUS, data);
+    check(obs_read_sample == cycle, $sformatf(
+          "%s: read sampled in cycle %0d, not %0d", what, obs_read_sample, cycle));
+    check(data[6] === expected, $sformatf(
+          "%s: STATUS.DP_RESET %b in cycle %0d, expected %b", what, data[6], cycle, expected));
+  endtask
+
+  task automatic wait_status_low();
+    while (u_csr.csr_dp_status !== 1'b0) @(negedge clk);
+    repeat (2) @(negedge clk);
+  endtask
+
+  // One set and one clear c - t cycles later, with a read sampled in the cycle before the fall when
+  // that can follow the clearing write, and one sampled in the cycle of the fall.
+  task automatic dp_status_case(input string what, input int clear_after, input logic enable);
+    longint t;
+    longint c;
+    longint fall;
+    logic [31:0] on;
+    logic [31:0] off;
+    on  = 32'(1 << BNQ_CTRL_DP_RESET) | 32'(enable);
+    off = 32'(enable);
+    wait_status_low();
+    ctrl_at(tb_cycle + 2, on);
+    t = obs_set;
+    if (clear_after >= 5) status_at(t + 2, 1'b1, {what, ", during the drain"});
+    ctrl_at(t + clear_after, off);
+    c = obs_clear;
+    check(c == t + clear_after, $sformatf(
+          "%s: clearing write in cycle %0d, not %0d", what, c, t + clear_after));
+    fall = (t + 259 > c + 2) ? t + 259 : c + 2;
+    if (fall - 1 >= c + 2) status_at(fall - 1, 1'b1, {what, ", cycle before the fall"});
+    else status_at(fall, 1'b0, {what, ", cycle of the fall"});
+    to_cycle(fall + 2);
+    check(obs_rise == t + 1, $sformatf("%s: rose in cycle t+%0d, expected t+1", what, obs_rise - t
+          ));
+    check(obs_fall == fall, $sformatf(
+          "%s: fell in cycle t+%0d, expected t+%0d", what, obs_fall - t, fall - t));
+    // The same case again, read in the cycle of the fall.
+    wait_status_low();
+    ctrl_at(tb_cycle + 2, on);
+    t = obs_set;
+    ctrl_at(t + clear_after, off);
+    fall = (t + 259 > obs_clear + 2) ? t + 259 : obs_clear + 2;
+    status_at(fall, 1'b0, {what, ", cycle of the fall"});
+    check(obs_fall == fall, $sformatf(
+          "%s: fell in cycle t+%0d, expected t+%0d", what, obs_fall - t, fall - t));
+  endtask
+
+  // A second set before the fall restarts the rule from its own cycle.
+  task automatic dp_status_again(input string what, input int clear_after, input int set_again,
+                                 input int clear_again);
+    longint t;
+    longint t2;
+    longint fall;
+    wait_status_low();
+    ctrl_at(tb_cycle + 2, 32'h3);
+    t = obs_set;
+    ctrl_at(t + clear_after, 32'h1);
+    ctrl_at(t + set_again, 32'h3);
+    t2 = obs_set;
+    check(t2 == t + set_again, $sformatf("%s: second set in cycle t+%0d", what, t2 - t));
+    ctrl_at(t2 + clear_again, 32'h1);
+    fall = (t2 + 259 > obs_clear + 2) ? t2 + 259 : obs_clear + 2;
+    if (fall - 1 >= obs_clear + 2) status_at(fall - 1, 1'b1, {what, ", cycle before the fall"});
+    else status_at(fall, 1'b0, {what, ", cycle of the fall"});
+    to_cycle(fall + 2);
+    check(obs_fall == fall, $sformatf(
+          "%s: fell in cycle t2+%0d, expected t2+%0d", what, obs_fall - t2, fall - t2));
+  endtask
+
+  task automatic test_dp_status();
+    logic [31:0] data;
+    dp_status_case("clear at once", 2, 1'b0);
+    dp_status_case("clear at once, enabled", 2, 1'b1);
+    dp_status_case("clear at t+100", 100, 1'b1);
+    dp_status_case("clear at t+256", 256, 1'b0);
+    dp_status_case("clear at t+257", 257, 1'b1);
+    dp_status_case("clear at t+258", 258, 1'b0);
+    dp_status_case("clear at t+300", 300, 1'b1);
+
+    // ENABLE changes during the drain do not move the fall.
+    wait_status_low();
+    ctrl_at(tb_cycle + 2, 32'h3);
+    ctrl_at(obs_set + 20, 32'h2);
+    ctrl_at(obs_set + 40, 32'h0);
+    ctrl_at(obs_set + 60, 32'h1);
+    status_at(obs_set + 258, 1'b1, "ENABLE toggled, cycle before the fall");
+    to_cycle(obs_set + 262);
+    check(obs_fall == obs_set + 259, $sformatf(
+          "ENABLE toggled: fell in cycle t+%0d, expected t+259", obs_fall - obs_set));
+
+    dp_status_again("set again during the drain", 10, 100, 10);
+    dp_status_again("set again in the last drain cycle but one", 10, 255, 2);
+    dp_status_again("set again in the last drain cycle", 10, 256, 2);
+    dp_status_again("set again in the first reset cycle", 10, 257, 2);
+    dp_status_again("set again in the second reset cycle", 10, 258, 300);
+
+    // A set in the cycle of the fall: one cycle low, then up again.
+    wait_status_low();
+    ctrl_at(tb_cycle + 2, 32'h2);
+    ctrl_at(obs_set + 300, 32'h0);
+    ctrl_at(obs_clear + 2, 32'h2);
+    check(obs_set == obs_clear + 2, "set in the cycle of the fall");
+    ctrl_at(obs_set + 2, 32'h0);
+    check(obs_fall == obs_set && obs_rise == obs_set + 1, $sformatf(
+          "set in the cycle of the fall: fell at t+%0d, rose at t+%0d",
+          obs_fall - obs_set,
+          obs_rise - obs_set
+          ));
+    status_at(obs_set + 258, 1'b1, "set in the cycle of the fall, cycle before the next fall");
+    to_cycle(obs_set + 262);
+    check(obs_fall == obs_set + 259, "set in the cycle of the fall: next fall at t+259");
+    rd(BNQ_REG_STATUS, data);
+    check(data[6] === 1'b0, "STATUS.DP_RESET low at the end");
+    first_slot_done();
+    clear_err();
+  endtask
+
   // TEST: COUNTERS
   task automatic test_counters();
     logic [31:0] want[18];
@@ -1152,9 +1377,9 @@ module bnq_csr_tb;
     if (energy == 0) return {16'd0, 16'h7FFF};
     n = 0;
     while ((energy >> (n + 1)) != 0) n++;
-    i = int'(((energy << 6) >> n) & 63);
-    le = 256 * n + round_away(256.0 * $ln(1.0 + i / 64.0) / $ln(2.0));
-    r = 256 * (10 + blk + 2 * u) + power_log[fmt] - le;
+    i   = int'(((energy << 6) >> n) & 63);
+    le  = 256 * n + round_away(256.0 * $ln(1.0 + i / 64.0) / $ln(2.0));
+    r   = 256 * (10 + blk + 2 * u) + power_log[fmt] - le;
     snr = (771 * longint'(r) + 128) >>> 8;
     if (snr > 32767) snr = 32767;
     if (snr < -32768) snr = -32768;
@@ -1232,11 +1457,12 @@ module bnq_csr_tb;
         end
         check(u_est.est_seq_q === seq, $sformatf("%s: SEQ moved before the last beat", what));
         @(negedge clk);
-        beat_valid = 1'b0;
+        beat_valid  = 1'b0;
         beat_estart = 1'b0;
         repeat (7) @(posedge clk);
         #0.1ns;
-        check(u_est.est_seq_q === seq + 16'd1, $sformatf("%s: SEQ not advanced within 8 cycles", what));
+        check(u_est.est_seq_q === seq + 16'd1, $sformatf(
+              "%s: SEQ not advanced within 8 cycles", what));
       end else begin
         send_beats(1, epoch, estart && (b == 0), kind, u, levels, part, sent);
         energy[0] += part[0];
@@ -1263,7 +1489,7 @@ module bnq_csr_tb;
     commit(1'b0, refused);
     check(refused == 3'b000, "monitor: default commit");
     land_and_finish();
-    shadow[0] = 32'h10;
+    shadow[0]  = 32'h10;
     shadow[10] = 32'h0;
     write_shadow();
     commit(1'b0, refused);
@@ -1313,8 +1539,8 @@ module bnq_csr_tb;
   task automatic check_snap_flags(input logic done, input logic waiting, input string what);
     logic [31:0] data;
     rd(16'h184, data);
-    check(data[18:17] === {waiting, done}, $sformatf("%s: SNAP_WAIT %b SNAP_DONE %b", what, data[18],
-                                                     data[17]));
+    check(data[18:17] === {waiting, done}, $sformatf(
+          "%s: SNAP_WAIT %b SNAP_DONE %b", what, data[18], data[17]));
   endtask
 
   task automatic arrive();
@@ -1359,7 +1585,7 @@ module bnq_csr_tb;
     mimo_taps_used = ~taps;
     check_snap_flags(1'b0, 1'b1, "taps stored");
     cpr_snap_theta = theta;
-    cpr_snap_freq = freq;
+    cpr_snap_freq  = freq;
     pulse_field(cpr_snap_nco);
     cpr_snap_theta = ~theta;
     cpr_snap_u = u;
@@ -1372,9 +1598,9 @@ module bnq_csr_tb;
     for (int f = 0; f < 4; f++) begin
       for (int k = 0; k < 15; k++) begin
         logic [2*BNQ_TAP_W-1:0] pair = taps[(15*f+k)*2*BNQ_TAP_W+:2*BNQ_TAP_W];
-        rd_check(16'h600 + 16'(4 * (16 * f + k)), {4'd0, pair[BNQ_TAP_W+:BNQ_TAP_W], 4'd0,
-                                                    pair[0+:BNQ_TAP_W]},
-                 $sformatf("tap snapshot %0d %0d", f, k));
+        rd_check(16'h600 + 16'(4 * (16 * f + k)), {
+                 4'd0, pair[BNQ_TAP_W+:BNQ_TAP_W], 4'd0, pair[0+:BNQ_TAP_W]}, $sformatf(
+                 "tap snapshot %0d %0d", f, k));
       end
     end
 
@@ -1440,6 +1666,23 @@ module bnq_csr_tb;
     rd_check(16'h190, 32'h0, "SNAP_U after reset");
     rd_check(16'h600, 32'h0, "tap snapshot after reset");
     check(csr_cfg0 === csr_cfg1 && csr_epoch === 1'b0, "sets after reset");
+
+    // A set in the first access cycle after the reset drains as any other.
+    @(negedge clk) rst_n = 1'b0;
+    fork
+      apb(1'b1, BNQ_REG_CTRL, 32'h2, data, err, waits);
+      begin
+        repeat (3) @(negedge clk);
+        rst_n = 1'b1;
+      end
+    join
+    check(!err && obs_set > tb_cycle - 4, "DP_RESET set across the reset release");
+    ctrl_at(obs_set + 2, 32'h0);
+    to_cycle(obs_set + 262);
+    check(obs_rise == obs_set + 1, $sformatf(
+          "set after reset: rose in cycle t+%0d, expected t+1", obs_rise - obs_set));
+    check(obs_fall == obs_set + 259, $sformatf(
+          "set after reset: fell in cycle t+%0d, expected t+259", obs_fall - obs_set));
   endtask
 
   // RESULT
@@ -1497,6 +1740,7 @@ module bnq_csr_tb;
         test_busy_and_taps();
         test_banks();
         test_dp_reset();
+        test_dp_status();
         test_counters();
         test_monitor_estimate();
         test_monitor_snapshot();
@@ -1509,7 +1753,8 @@ module bnq_csr_tb;
     join_any
     disable fork;
 
-    $display("bnq_csr_tb: %0d checks, %0d errors", checks, errors);
+    $display("bnq_csr_tb: %0d checks, %0d errors, %0d cycles of STATUS.DP_RESET off the rule",
+             checks, errors, status_mismatches);
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED");
     end else begin

@@ -4,6 +4,7 @@ rtl/bnq_csr_apb.v
 rtl/bnq_csr_regs.v
 rtl/bnq_csr_epoch.v
 rtl/bnq_csr.v
+rtl/bnq_rst_drain.v
 rtl/bnq_mon.v
 rtl/bnq_mon_est.v
 rtl/bnq_mon_snap.v

@@ -17,7 +17,11 @@ module bnq_csr_chk (
     input logic         csr_cnt_clear,
     input logic         csr_wm_req,
     input logic         wm_ack,
-    input logic         in_land
+    input logic         in_land,
+    input logic         drain_hold,
+    input logic         csr_ctrl_dp_reset_q,
+    input logic         csr_ctrl_dp_reset_next,
+    input logic         csr_dp_status
 );
 
   logic wm_outstanding;
@@ -100,6 +104,34 @@ module bnq_csr_chk (
   a_cnt_clear_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) csr_cnt_clear |=> !csr_cnt_clear)
   else $error("bnq_csr: csr_cnt_clear longer than one cycle");
+
+  // DATAPATH RESET STATUS
+  // STATUS.DP_RESET is up exactly from the cycle after the setting write until the drain lets the
+  // input go.
+  a_dp_status_input_held :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_dp_status |-> drain_hold)
+  else $error("bnq_csr: STATUS.DP_RESET while the input is free");
+
+  a_dp_status_after_set :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      csr_ctrl_dp_reset_next && !csr_ctrl_dp_reset_q |=> csr_dp_status)
+  else $error("bnq_csr: STATUS.DP_RESET low in the cycle after the write that sets DP_RESET");
+
+  a_dp_status_with_ctrl :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_ctrl_dp_reset_q |-> csr_dp_status)
+  else $error("bnq_csr: STATUS.DP_RESET low while CTRL.DP_RESET is set");
+
+  a_dp_status_until_free :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_dp_status |=> csr_dp_status || !drain_hold)
+  else $error("bnq_csr: STATUS.DP_RESET fell while the input is still held");
+
+  a_dp_status_rise_on_set :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      csr_dp_status
+  ) |-> $past(
+      csr_ctrl_dp_reset_next && !csr_ctrl_dp_reset_q
+  ))
+  else $error("bnq_csr: STATUS.DP_RESET rose without a write that sets DP_RESET");
 
   a_irq_level :
   assert property (@(posedge clk) disable iff (!rst_n) irq == |(csr_err_q & csr_irq_en_q))
