@@ -34,9 +34,7 @@ module bnq_csr (
     csr_mon_wdata,
     csr_tap_word,
     mon_rdata,
-    est_rdata,
-    snap_rdata,
-    snap_tap_rdata,
+    mon_tap_rdata,
     in_land,
     in_fresh,
     in_overrun,
@@ -99,9 +97,7 @@ module bnq_csr (
   output wire [BNQ_MON_BLK_W-1:0] csr_mon_wdata;
   output wire [5:0] csr_tap_word;
   input wire [31:0] mon_rdata;
-  input wire [31:0] est_rdata;
-  input wire [31:0] snap_rdata;
-  input wire [31:0] snap_tap_rdata;
+  input wire [31:0] mon_tap_rdata;
 
   // EVENTS AND STATUS
   input wire in_land;
@@ -157,9 +153,7 @@ module bnq_csr (
       .csr_local_rdata(csr_local_rdata),
       .csr_tap_rdata  (csr_tap_rdata),
       .mon_rdata      (mon_rdata),
-      .est_rdata      (est_rdata),
-      .snap_rdata     (snap_rdata),
-      .snap_tap_rdata (snap_tap_rdata),
+      .mon_tap_rdata  (mon_tap_rdata),
       .csr_apb_word   (csr_apb_word),
       .csr_local_we   (csr_local_we),
       .csr_tap_we     (csr_tap_we),

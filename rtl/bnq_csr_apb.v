@@ -15,9 +15,7 @@ module bnq_csr_apb (
     csr_local_rdata,
     csr_tap_rdata,
     mon_rdata,
-    est_rdata,
-    snap_rdata,
-    snap_tap_rdata,
+    mon_tap_rdata,
     csr_apb_word,
     csr_local_we,
     csr_tap_we,
@@ -55,10 +53,8 @@ module bnq_csr_apb (
   input wire [1:0] csr_bank_lock;
   input wire [31:0] csr_local_rdata;
   input wire [31:0] csr_tap_rdata;
-  input wire [31:0] mon_rdata;
-  input wire [31:0] est_rdata;
-  input wire [31:0] snap_rdata;
-  input wire [31:0] snap_tap_rdata;
+  input wire [31:0] mon_rdata;  // counters, estimates and snapshot fields
+  input wire [31:0] mon_tap_rdata;  // tap snapshot
 
   // WRITES
   output wire [WORD_W-1:0] csr_apb_word;
@@ -182,8 +178,8 @@ module bnq_csr_apb (
     case (csr_apb_kind_q)
       KIND_LOCAL: csr_rdata = csr_local_rdata;
       KIND_TAP:   csr_rdata = csr_tap_rdata;
-      KIND_SNAP:  csr_rdata = snap_tap_rdata;
-      KIND_MON:   csr_rdata = mon_rdata | est_rdata | snap_rdata;
+      KIND_SNAP:  csr_rdata = mon_tap_rdata;
+      KIND_MON:   csr_rdata = mon_rdata;
       default:    csr_rdata = 32'd0;
     endcase
   end

@@ -1,10 +1,18 @@
-// Event and saturation counters behind the register file.
+// Monitor with the event and saturation counters, the SNR and EVM estimates and the slot snapshot.
 module bnq_mon (
     clk,
     rst_n,
+    dp_rst_n,
+    csr_cfg0,
+    csr_cfg1,
     csr_cnt_clear,
+    csr_snap,
     csr_mon_addr,
+    csr_mon_write,
+    csr_mon_wdata,
+    csr_tap_word,
     mon_rdata,
+    mon_tap_rdata,
     in_beat,
     in_overrun,
     in_short,
@@ -26,17 +34,42 @@ module bnq_mon (
     mlp_sat_hid,
     mlp_sat_out,
     out_sat,
+    m_axis_tvalid,
+    m_axis_tdata,
+    out_beat_epoch,
+    out_beat_estart,
+    mon_snap_arm,
+    in_snap,
+    mimo_snap,
+    mimo_taps_used,
+    cpr_snap_nco,
+    cpr_snap_theta,
+    cpr_snap_freq,
+    cpr_snap_unw,
+    cpr_snap_u,
     mon_sat_evt,
     mon_slip_evt
 );
 
   `include "bnq_defs.vh"
+  `include "bnq_regs.vh"
 
   input wire clk;
   input wire rst_n;
+  input wire dp_rst_n;  // low while CTRL.DP_RESET is in effect
+
+  // SETTINGS AND REGISTER ACCESS
+  input wire [BNQ_CFG_W-1:0] csr_cfg0;
+  input wire [BNQ_CFG_W-1:0] csr_cfg1;
   input wire csr_cnt_clear;
-  input wire [7:0] csr_mon_addr;
+  input wire csr_snap;  // cycle after a CTRL write with SNAP set
+  input wire [7:0] csr_mon_addr;  // word index from CNT_OVERRUN
+  input wire csr_mon_write;
+  input wire [BNQ_MON_BLK_W-1:0] csr_mon_wdata;
+  input wire [5:0] csr_tap_word;  // word index in the tap snapshot page
   output wire [31:0] mon_rdata;
+  output wire [31:0] mon_tap_rdata;
+
   // EVENTS
   input wire in_beat;
   input wire in_overrun;
@@ -60,6 +93,25 @@ module bnq_mon (
   input wire [BNQ_HID_CNT_W-1:0] mlp_sat_hid;
   input wire [BNQ_MLP_OUT_CNT_W-1:0] mlp_sat_out;
   input wire [5:0] out_sat;
+
+  // OUTPUT BEATS
+  input wire m_axis_tvalid;
+  input wire [BNQ_M_TDATA_W-1:0] m_axis_tdata;
+  input wire out_beat_epoch;
+  input wire out_beat_estart;
+
+  // SNAPSHOT SLOT
+  output wire mon_snap_arm;
+  input wire in_snap;
+  input wire mimo_snap;
+  input wire [BNQ_TAPS_W-1:0] mimo_taps_used;
+  input wire cpr_snap_nco;
+  input wire [BNQ_NCO_W-1:0] cpr_snap_theta;
+  input wire [BNQ_NCO_W-1:0] cpr_snap_freq;
+  input wire cpr_snap_unw;
+  input wire [BNQ_POLS*BNQ_PHASE_W-1:0] cpr_snap_u;
+
+  // ERROR EVENTS
   output wire mon_sat_evt;
   output wire mon_slip_evt;
 
@@ -165,12 +217,60 @@ module bnq_mon (
   assign mon_sat_evt  = mon_sat_evt_q;
   assign mon_slip_evt = mon_slip_evt_q;
 
-  // READ MUX
+  // COUNTER READ MUX
   // The table is padded to 32 words so that no index passes its end.
   localparam READ_N = 32;
   wire [READ_N*CNT_W-1:0] mon_read_table = {{((READ_N - COUNTER_N) * CNT_W) {1'b0}}, mon_count};
   wire mon_read_hit = csr_mon_addr < READ_N;
+  wire [31:0] mon_cnt_rdata;
 
-  assign mon_rdata = mon_read_hit ? mon_read_table[csr_mon_addr[4:0]*CNT_W+:CNT_W] : 32'd0;
+  assign mon_cnt_rdata = mon_read_hit ? mon_read_table[csr_mon_addr[4:0]*CNT_W+:CNT_W] : 32'd0;
+
+  // ESTIMATES
+  wire [31:0] est_rdata;
+
+  bnq_mon_est u_est (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .csr_cfg0       (csr_cfg0),
+      .csr_cfg1       (csr_cfg1),
+      .csr_mon_addr   (csr_mon_addr),
+      .csr_mon_write  (csr_mon_write),
+      .csr_mon_wdata  (csr_mon_wdata),
+      .m_axis_tvalid  (m_axis_tvalid),
+      .m_axis_tdata   (m_axis_tdata),
+      .out_beat_epoch (out_beat_epoch),
+      .out_beat_estart(out_beat_estart),
+      .est_rdata      (est_rdata)
+  );
+
+  // SNAPSHOT
+  wire [31:0] snap_rdata;
+  wire [31:0] snap_tap_rdata;
+
+  bnq_mon_snap u_snap (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .dp_rst_n      (dp_rst_n),
+      .csr_snap      (csr_snap),
+      .csr_mon_addr  (csr_mon_addr),
+      .csr_tap_word  (csr_tap_word),
+      .mon_snap_arm  (mon_snap_arm),
+      .in_snap       (in_snap),
+      .mimo_snap     (mimo_snap),
+      .mimo_taps_used(mimo_taps_used),
+      .cpr_snap_nco  (cpr_snap_nco),
+      .cpr_snap_theta(cpr_snap_theta),
+      .cpr_snap_freq (cpr_snap_freq),
+      .cpr_snap_unw  (cpr_snap_unw),
+      .cpr_snap_u    (cpr_snap_u),
+      .snap_rdata    (snap_rdata),
+      .snap_tap_rdata(snap_tap_rdata)
+  );
+
+  // READ DATA
+  // Each part returns 0 for the words it does not hold.
+  assign mon_rdata = mon_cnt_rdata | est_rdata | snap_rdata;
+  assign mon_tap_rdata = snap_tap_rdata;
 
 endmodule

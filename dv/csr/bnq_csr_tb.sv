@@ -82,9 +82,7 @@ module bnq_csr_tb;
   logic csr_mon_write;
   logic [BNQ_MON_BLK_W-1:0] csr_mon_wdata;
   logic [5:0] csr_tap_word;
-  logic [31:0] est_rdata;
-  logic [31:0] snap_rdata;
-  logic [31:0] snap_tap_rdata;
+  logic [31:0] mon_tap_rdata;
   logic beat_valid;
   logic [BNQ_M_TDATA_W-1:0] beat_data;
   logic beat_epoch;
@@ -151,9 +149,7 @@ module bnq_csr_tb;
       .csr_mon_wdata (csr_mon_wdata),
       .csr_tap_word  (csr_tap_word),
       .mon_rdata     (mon_rdata),
-      .est_rdata     (est_rdata),
-      .snap_rdata    (snap_rdata),
-      .snap_tap_rdata(snap_tap_rdata),
+      .mon_tap_rdata (mon_tap_rdata),
       .in_land       (in_land),
       .in_fresh      (1'b0),
       .in_overrun    (in_overrun),
@@ -178,69 +174,55 @@ module bnq_csr_tb;
   );
 
   bnq_mon u_mon (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .csr_cnt_clear (csr_cnt_clear),
-      .csr_mon_addr  (csr_mon_addr),
-      .mon_rdata     (mon_rdata),
-      .in_beat       (in_beat),
-      .in_overrun    (in_overrun),
-      .in_short      (in_short),
-      .out_beat      (out_beat),
-      .out_late      (out_late),
-      .cpr_valid     (cpr_valid),
-      .cpr_tag       (cpr_tag),
-      .cpr_slip      (cpr_slip),
-      .adapt_sing    (adapt_sing),
-      .in_sat_agc    (sat[0] | {5'd0, tb_sat_agc}),
-      .mimo_sat      (sat[1]),
-      .cpr_sat_nco   (sat[2]),
-      .cpr_sat_out   (sat[3]),
-      .adapt_sat_err (sat[4]),
-      .in_sat_loop   (sat[5]),
-      .adapt_sat_loop(sat[6]),
-      .cpr_sat_loop  (sat[7]),
-      .mlp_sat_in    (sat[8]),
-      .mlp_sat_hid   (sat[9]),
-      .mlp_sat_out   (sat[10]),
-      .out_sat       (sat[11]),
-      .mon_sat_evt   (mon_sat_evt),
-      .mon_slip_evt  (mon_slip_evt)
-  );
-
-  bnq_mon_est u_est (
       .clk            (clk),
       .rst_n          (rst_n),
+      .dp_rst_n       (csr_dp_rst_n),
       .csr_cfg0       (csr_cfg0),
       .csr_cfg1       (csr_cfg1),
+      .csr_cnt_clear  (csr_cnt_clear),
+      .csr_snap       (csr_snap),
       .csr_mon_addr   (csr_mon_addr),
       .csr_mon_write  (csr_mon_write),
       .csr_mon_wdata  (csr_mon_wdata),
+      .csr_tap_word   (csr_tap_word),
+      .mon_rdata      (mon_rdata),
+      .mon_tap_rdata  (mon_tap_rdata),
+      .in_beat        (in_beat),
+      .in_overrun     (in_overrun),
+      .in_short       (in_short),
+      .out_beat       (out_beat),
+      .out_late       (out_late),
+      .cpr_valid      (cpr_valid),
+      .cpr_tag        (cpr_tag),
+      .cpr_slip       (cpr_slip),
+      .adapt_sing     (adapt_sing),
+      .in_sat_agc     (sat[0] | {5'd0, tb_sat_agc}),
+      .mimo_sat       (sat[1]),
+      .cpr_sat_nco    (sat[2]),
+      .cpr_sat_out    (sat[3]),
+      .adapt_sat_err  (sat[4]),
+      .in_sat_loop    (sat[5]),
+      .adapt_sat_loop (sat[6]),
+      .cpr_sat_loop   (sat[7]),
+      .mlp_sat_in     (sat[8]),
+      .mlp_sat_hid    (sat[9]),
+      .mlp_sat_out    (sat[10]),
+      .out_sat        (sat[11]),
       .m_axis_tvalid  (beat_valid),
       .m_axis_tdata   (beat_data),
       .out_beat_epoch (beat_epoch),
       .out_beat_estart(beat_estart),
-      .est_rdata      (est_rdata)
-  );
-
-  bnq_mon_snap u_snap (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .dp_rst_n      (csr_dp_rst_n),
-      .csr_snap      (csr_snap),
-      .csr_mon_addr  (csr_mon_addr),
-      .csr_tap_word  (csr_tap_word),
-      .mon_snap_arm  (mon_snap_arm),
-      .in_snap       (in_snap),
-      .mimo_snap     (mimo_snap),
-      .mimo_taps_used(mimo_taps_used),
-      .cpr_snap_nco  (cpr_snap_nco),
-      .cpr_snap_theta(cpr_snap_theta),
-      .cpr_snap_freq (cpr_snap_freq),
-      .cpr_snap_unw  (cpr_snap_unw),
-      .cpr_snap_u    (cpr_snap_u),
-      .snap_rdata    (snap_rdata),
-      .snap_tap_rdata(snap_tap_rdata)
+      .mon_snap_arm   (mon_snap_arm),
+      .in_snap        (in_snap),
+      .mimo_snap      (mimo_snap),
+      .mimo_taps_used (mimo_taps_used),
+      .cpr_snap_nco   (cpr_snap_nco),
+      .cpr_snap_theta (cpr_snap_theta),
+      .cpr_snap_freq  (cpr_snap_freq),
+      .cpr_snap_unw   (cpr_snap_unw),
+      .cpr_snap_u     (cpr_snap_u),
+      .mon_sat_evt    (mon_sat_evt),
+      .mon_slip_evt   (mon_slip_evt)
   );
 
   // An arriving beat takes the mark while the snapshot is armed, as the input unit does.
@@ -1455,13 +1437,13 @@ module bnq_csr_tb;
           e = slice_error(o, u, levels);
           energy[(comp>>1)&1] += e * e;
         end
-        check(u_est.est_seq_q === seq, $sformatf("%s: SEQ moved before the last beat", what));
+        check(u_mon.u_est.est_seq_q === seq, $sformatf("%s: SEQ moved before the last beat", what));
         @(negedge clk);
         beat_valid  = 1'b0;
         beat_estart = 1'b0;
         repeat (7) @(posedge clk);
         #0.1ns;
-        check(u_est.est_seq_q === seq + 16'd1, $sformatf(
+        check(u_mon.u_est.est_seq_q === seq + 16'd1, $sformatf(
               "%s: SEQ not advanced within 8 cycles", what));
       end else begin
         send_beats(1, epoch, estart && (b == 0), kind, u, levels, part, sent);

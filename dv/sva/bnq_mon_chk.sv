@@ -2,7 +2,7 @@ module bnq_mon_chk (
     clk,
     rst_n,
     csr_cnt_clear,
-    mon_rdata,
+    mon_cnt_rdata,
     csr_mon_addr,
     cpr_valid,
     cpr_tag,
@@ -16,7 +16,7 @@ module bnq_mon_chk (
   input logic clk;
   input logic rst_n;
   input logic csr_cnt_clear;
-  input logic [31:0] mon_rdata;
+  input logic [31:0] mon_cnt_rdata;
   input logic [7:0] csr_mon_addr;
   input logic cpr_valid;
   input logic [BNQ_TAG_W-1:0] cpr_tag;
@@ -29,9 +29,9 @@ module bnq_mon_chk (
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       csr_mon_addr
   ) |-> !$isunknown(
-      mon_rdata
+      mon_cnt_rdata
   ))
-  else $error("bnq_mon: X on mon_rdata");
+  else $error("bnq_mon: X on the counter read data");
 
   // A counter only moves up, except on a clear.
   a_count_monotonic :
@@ -41,13 +41,13 @@ module bnq_mon_chk (
       csr_cnt_clear
   ) && $past(
       rst_n
-  ) |-> mon_rdata >= $past(
-      mon_rdata
+  ) |-> mon_cnt_rdata >= $past(
+      mon_cnt_rdata
   ))
   else $error("bnq_mon: counter at word %0d went down", csr_mon_addr);
 
   a_clear :
-  assert property (@(posedge clk) disable iff (!rst_n) csr_cnt_clear |=> mon_rdata == 32'd0)
+  assert property (@(posedge clk) disable iff (!rst_n) csr_cnt_clear |=> mon_cnt_rdata == 32'd0)
   else $error("bnq_mon: counter at word %0d not cleared", csr_mon_addr);
 
   // SLIP EVENTS
