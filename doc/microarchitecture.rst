@@ -14,7 +14,7 @@ agree.
                             │  v            v             │
                            bnq_adapt <──────┘          bnq_wmem (2 banks)
    APB ──> bnq_csr (shadow, pending, two settings sets) ──> every unit
-           bnq_mon (counters), bnq_mon_est (estimates), bnq_mon_snap (snapshots)
+           bnq_mon (counters, estimates in bnq_mon_est, snapshots in bnq_mon_snap)
 
 Slot bus
 --------
@@ -124,19 +124,17 @@ Register side ports
   ``csr_wm_write``, ``csr_wm_addr`` (bit 11 bank, 10:5 word, 4:2 lane) and
   ``csr_wm_wdata``, answered by a one-cycle ``wm_ack`` with ``wm_rdata``. Lock
   checks are made in ``bnq_csr`` before the request;
-- counter and monitor accesses: ``csr_mon_addr`` is the word index from 0x100
-  and ``csr_tap_word`` the word index in the tap snapshot page. ``mon_rdata``
-  (``bnq_mon``), ``est_rdata`` (``bnq_mon_est``), ``snap_rdata`` and
-  ``snap_tap_rdata`` (``bnq_mon_snap``) follow them combinationally, and each
-  unit returns 0 for words it does not hold, so the register file ORs the
-  first three. ``csr_mon_write`` marks the completing write with
-  ``csr_mon_wdata``, and ``csr_snap`` is high in the cycle after a ``CTRL``
-  write with ``SNAP`` set.
+- counter and monitor accesses to ``bnq_mon``: ``csr_mon_addr`` is the word
+  index from 0x100 and ``csr_tap_word`` the word index in the tap snapshot
+  page. ``mon_rdata`` (counters, estimates and snapshot fields) and
+  ``mon_tap_rdata`` (tap snapshot) follow them combinationally.
+  ``csr_mon_write`` marks the completing write with ``csr_mon_wdata``, and
+  ``csr_snap`` is high in the cycle after a ``CTRL`` write with ``SNAP`` set.
 
 ``bnq_csr`` is built of ``bnq_csr_apb`` (transfers, decode, read data, bank
 requests), ``bnq_csr_regs`` (control, shadow, shape, tap and error registers,
 the commit checks and the two settings sets) and ``bnq_csr_epoch`` (acceptance,
-pending and in-flight changes, bank locks).
+pending and in-flight changes, bank locks and the datapath reset status).
 
 Units report clipped values per cycle on their ``*_sat_*`` ports (count of
 clipped real values that cycle, data slots only). ``bnq_mon`` adds them into
@@ -147,6 +145,10 @@ carried into a later cycle.
 
 Monitor
 -------
+
+``bnq_mon`` holds the counters and two sub-units, ``bnq_mon_est`` for the
+estimates and ``bnq_mon_snap`` for the snapshot. Each part returns 0 for the
+words it does not hold, and ``bnq_mon`` ORs the three into ``mon_rdata``.
 
 ``bnq_out`` gives, with each beat on ``m_axis``, its ``out_beat_epoch`` and
 ``out_beat_estart`` (the beat holds an ``ESTART`` slot). ``bnq_mon_est`` takes
@@ -168,24 +170,38 @@ edge that stores the last of the three.
 Resets
 ------
 
-``bnq_rst_sync`` releases ``rst_n``. ``bnq_csr``, ``bnq_wmem``, ``bnq_mon``,
-``bnq_mon_est`` and ``bnq_mon_snap`` run on that reset. ``bnq_mon_snap``
-watches ``csr_dp_rst_n`` to disarm a snapshot when the datapath reset starts.
-``csr_dp_rst_n`` is a flop in ``bnq_csr``, low while the
-synchronized reset is low or ``CTRL.DP_RESET`` is 1.
+``bnq_rst_sync`` releases ``rst_n``. ``bnq_csr``, ``bnq_wmem`` and ``bnq_mon``
+run on that reset. ``bnq_mon_snap`` watches ``csr_dp_rst_n`` to disarm a
+snapshot when the datapath reset starts. ``csr_dp_rst_n`` is a flop in
+``bnq_csr``, low while the synchronized reset is low or ``CTRL.DP_RESET`` is 1.
 
 ``bnq_rst_drain`` turns it into the reset of the datapath units,
-``drain_dp_rst_n``. When ``csr_dp_rst_n`` falls it raises ``drain_hold`` at
-once and lets the datapath run for 256 more cycles, then holds
-``drain_dp_rst_n`` low for at least two cycles and until ``csr_dp_rst_n`` is
-high again. ``drain_hold`` stays high until that reset ends. Meanwhile
-``bnq_in`` takes no beat, drops the waiting beat and a beat whose first slot
-would leave the cutter in a hold cycle, and sends the drain pads of a
-``tlast`` once the cutter is free, and ``bnq_out`` releases no beat. The 256
-cycles cover L for the last beat plus the decision delay, update and
-singularity check of the adaptation. ``bnq_wmem`` watches ``drain_dp_rst_n``
-to abandon a reload. After ``rst_n`` there is nothing to drain, and the
-datapath leaves reset two cycles after ``csr_dp_rst_n`` rises.
+``drain_dp_rst_n``. Take ``t`` as the cycle of the write that sets
+``CTRL.DP_RESET``, so that ``csr_dp_rst_n`` falls in cycle ``t+1``, and ``c`` as
+the cycle of the write that clears it. The unit raises ``drain_hold`` in cycle
+``t+1``, lets the datapath run to cycle ``t+256``, and holds ``drain_dp_rst_n``
+low from cycle ``t+257`` until ``csr_dp_rst_n`` is high again, for at least
+two cycles. ``drain_hold`` falls with that reset, in cycle
+``max(t+259, c+2)``. Meanwhile ``bnq_in`` takes no beat, drops the waiting
+beat and a beat whose first slot would leave the cutter in a hold cycle, and
+sends the drain pads of a ``tlast`` once the cutter is free, and ``bnq_out``
+releases no beat. The 256 cycles cover L for the last beat plus the decision
+delay, update and singularity check of the adaptation. ``bnq_wmem`` watches
+``drain_dp_rst_n`` to abandon a reload.
+
+A new set that comes while ``drain_hold`` is still high restarts the count from
+its own write, so the rule above holds for the latest set. During the drain it
+moves the reset to ``t+257`` of the new write. During the reset, the datapath
+stays in reset until the new ``max(t+259, c+2)``, since nothing is left to
+drain. After ``rst_n`` there is nothing to drain either, and the datapath
+leaves reset two cycles after ``csr_dp_rst_n`` rises. A set in the first
+cycle after ``rst_n`` comes during that reset and is handled as above.
+
+``bnq_csr_epoch`` shows the hold as ``STATUS.DP_RESET``. A flag is set by the
+write that sets ``CTRL.DP_RESET`` and cleared in the first cycle with
+``drain_hold`` low, and the status bit is the flag and ``drain_hold``. The
+input is also held in the first cycles after ``rst_n``, and the flag keeps
+that hold out of the status.
 
 Latency budget
 --------------
