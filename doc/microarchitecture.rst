@@ -63,6 +63,9 @@ into the set of the other parity. Acceptance needs ``BUSY`` low, which means
 every slot of that parity has left the engine, so a set never changes under a
 slot that uses it.
 
+``bnq_top`` drives ``mode_rate`` from the ``RATE`` field of the set named by
+``csr_epoch``, so it changes in the cycle after the landing beat arrives.
+
 ``RESTART`` of a set applies at its ``ESTART`` slot. Each unit with loop state
 also keeps a flag that either reset clears. At the first data slot after a
 reset the unit loads its loop state from the settings as for ``RESTART``.
