@@ -14,7 +14,7 @@ agree.
                             │  v            v             │
                            bnq_adapt <──────┘          bnq_wmem (2 banks)
    APB ──> bnq_csr (shadow, pending, two settings sets) ──> every unit
-           bnq_mon (counters), bnq_mon_est (estimates), bnq_mon_snap (snapshots)
+           bnq_mon (counters, estimates in bnq_mon_est, snapshots in bnq_mon_snap)
 
 Slot bus
 --------
@@ -62,6 +62,9 @@ the ``BNQ_CFG_`` offsets. Every pipeline stage selects the set named by the
 into the set of the other parity. Acceptance needs ``BUSY`` low, which means
 every slot of that parity has left the engine, so a set never changes under a
 slot that uses it.
+
+``bnq_top`` drives ``mode_rate`` from the ``RATE`` field of the set named by
+``csr_epoch``, so it changes in the cycle after the landing beat arrives.
 
 ``RESTART`` of a set applies at its ``ESTART`` slot. Each unit with loop state
 also keeps a flag that either reset clears. At the first data slot after a
@@ -124,19 +127,17 @@ Register side ports
   ``csr_wm_write``, ``csr_wm_addr`` (bit 11 bank, 10:5 word, 4:2 lane) and
   ``csr_wm_wdata``, answered by a one-cycle ``wm_ack`` with ``wm_rdata``. Lock
   checks are made in ``bnq_csr`` before the request;
-- counter and monitor accesses: ``csr_mon_addr`` is the word index from 0x100
-  and ``csr_tap_word`` the word index in the tap snapshot page. ``mon_rdata``
-  (``bnq_mon``), ``est_rdata`` (``bnq_mon_est``), ``snap_rdata`` and
-  ``snap_tap_rdata`` (``bnq_mon_snap``) follow them combinationally, and each
-  unit returns 0 for words it does not hold, so the register file ORs the
-  first three. ``csr_mon_write`` marks the completing write with
-  ``csr_mon_wdata``, and ``csr_snap`` is high in the cycle after a ``CTRL``
-  write with ``SNAP`` set.
+- counter and monitor accesses to ``bnq_mon``: ``csr_mon_addr`` is the word
+  index from 0x100 and ``csr_tap_word`` the word index in the tap snapshot
+  page. ``mon_rdata`` (counters, estimates and snapshot fields) and
+  ``mon_tap_rdata`` (tap snapshot) follow them combinationally.
+  ``csr_mon_write`` marks the completing write with ``csr_mon_wdata``, and
+  ``csr_snap`` is high in the cycle after a ``CTRL`` write with ``SNAP`` set.
 
 ``bnq_csr`` is built of ``bnq_csr_apb`` (transfers, decode, read data, bank
 requests), ``bnq_csr_regs`` (control, shadow, shape, tap and error registers,
 the commit checks and the two settings sets) and ``bnq_csr_epoch`` (acceptance,
-pending and in-flight changes, bank locks).
+pending and in-flight changes, bank locks and the datapath reset status).
 
 Units report clipped values per cycle on their ``*_sat_*`` ports (count of
 clipped real values that cycle, data slots only). ``bnq_mon`` adds them into
@@ -147,6 +148,10 @@ carried into a later cycle.
 
 Monitor
 -------
+
+``bnq_mon`` holds the counters and two sub-units, ``bnq_mon_est`` for the
+estimates and ``bnq_mon_snap`` for the snapshot. Each part returns 0 for the
+words it does not hold, and ``bnq_mon`` ORs the three into ``mon_rdata``.
 
 ``bnq_out`` gives, with each beat on ``m_axis``, its ``out_beat_epoch`` and
 ``out_beat_estart`` (the beat holds an ``ESTART`` slot). ``bnq_mon_est`` takes
@@ -168,24 +173,38 @@ edge that stores the last of the three.
 Resets
 ------
 
-``bnq_rst_sync`` releases ``rst_n``. ``bnq_csr``, ``bnq_wmem``, ``bnq_mon``,
-``bnq_mon_est`` and ``bnq_mon_snap`` run on that reset. ``bnq_mon_snap``
-watches ``csr_dp_rst_n`` to disarm a snapshot when the datapath reset starts.
-``csr_dp_rst_n`` is a flop in ``bnq_csr``, low while the
-synchronized reset is low or ``CTRL.DP_RESET`` is 1.
+``bnq_rst_sync`` releases ``rst_n``. ``bnq_csr``, ``bnq_wmem`` and ``bnq_mon``
+run on that reset. ``bnq_mon_snap`` watches ``csr_dp_rst_n`` to disarm a
+snapshot when the datapath reset starts. ``csr_dp_rst_n`` is a flop in
+``bnq_csr``, low while the synchronized reset is low or ``CTRL.DP_RESET`` is 1.
 
 ``bnq_rst_drain`` turns it into the reset of the datapath units,
-``drain_dp_rst_n``. When ``csr_dp_rst_n`` falls it raises ``drain_hold`` at
-once and lets the datapath run for 256 more cycles, then holds
-``drain_dp_rst_n`` low for at least two cycles and until ``csr_dp_rst_n`` is
-high again. ``drain_hold`` stays high until that reset ends. Meanwhile
-``bnq_in`` takes no beat, drops the waiting beat and a beat whose first slot
-would leave the cutter in a hold cycle, and sends the drain pads of a
-``tlast`` once the cutter is free, and ``bnq_out`` releases no beat. The 256
-cycles cover L for the last beat plus the decision delay, update and
-singularity check of the adaptation. ``bnq_wmem`` watches ``drain_dp_rst_n``
-to abandon a reload. After ``rst_n`` there is nothing to drain, and the
-datapath leaves reset two cycles after ``csr_dp_rst_n`` rises.
+``drain_dp_rst_n``. Take ``t`` as the cycle of the write that sets
+``CTRL.DP_RESET``, so that ``csr_dp_rst_n`` falls in cycle ``t+1``, and ``c`` as
+the cycle of the write that clears it. The unit raises ``drain_hold`` in cycle
+``t+1``, lets the datapath run to cycle ``t+256``, and holds ``drain_dp_rst_n``
+low from cycle ``t+257`` until ``csr_dp_rst_n`` is high again, for at least
+two cycles. ``drain_hold`` falls with that reset, in cycle
+``max(t+259, c+2)``. Meanwhile ``bnq_in`` takes no beat, drops the waiting
+beat and a beat whose first slot would leave the cutter in a hold cycle, and
+sends the drain pads of a ``tlast`` once the cutter is free, and ``bnq_out``
+releases no beat. The 256 cycles cover L for the last beat plus the decision
+delay, update and singularity check of the adaptation. ``bnq_wmem`` watches
+``drain_dp_rst_n`` to abandon a reload.
+
+A new set that comes while ``drain_hold`` is still high restarts the count from
+its own write, so the rule above holds for the latest set. During the drain it
+moves the reset to ``t+257`` of the new write. During the reset, the datapath
+stays in reset until the new ``max(t+259, c+2)``, since nothing is left to
+drain. After ``rst_n`` there is nothing to drain either, and the datapath
+leaves reset two cycles after ``csr_dp_rst_n`` rises. A set in the first
+cycle after ``rst_n`` comes during that reset and is handled as above.
+
+``bnq_csr_epoch`` shows the hold as ``STATUS.DP_RESET``. A flag is set by the
+write that sets ``CTRL.DP_RESET`` and cleared in the first cycle with
+``drain_hold`` low, and the status bit is the flag and ``drain_hold``. The
+input is also held in the first cycles after ``rst_n``, and the flag keeps
+that hold out of the status.
 
 Latency budget
 --------------
@@ -209,7 +228,89 @@ which run on their own ``bnq_rst_sync``:
   ``bnq_tc_cmp``.
 
 The engine's input comes from ``bnq_tc_play`` while ``tc_play_busy`` is high,
-and from the ``s_axis`` ports otherwise.
+and from the ``s_axis`` ports otherwise. The engine's ``mode_rate`` goes out on
+the port of the same name and into ``bnq_tc_ctrl`` as ``tc_mode_rate``.
+
+Run control
+~~~~~~~~~~~
+
+``bnq_tc_ctrl`` holds the registers and a four-state run machine: idle, wait
+(accepted, the memories still finish the bursts accepted before the start),
+run, and drain (aborted, the beats taken still being counted).
+``tc_play_busy`` is high in every state but idle and is ``RUNNING``.
+
+================  ======================================================================
+Signal            Timing
+================  ======================================================================
+``tc_rate``       The run's rate: ``tc_mode_rate`` in the cycle of the accepted start
+                  write, held until the next accepted start. ``TC_CTRL[5:4]`` has no
+                  flop and reads 0.
+``tc_run_start``  One cycle, the first of the run state, when the playback memory is
+                  idle and, for a run that uses it, the capture memory as well
+``tc_run_abort``  Combinational, in the cycle of the cause, in the wait and run states
+                  only: a ``TC_CTRL`` write with byte 0 and RUN clear, ``s_axis_tready``
+                  of the engine low, or ``tc_mode_rate`` other than ``tc_rate``
+================  ======================================================================
+
+An abort moves the machine to drain for 7 cycles, so ``RUNNING`` reads 0 and
+``ABORTED`` reads 1 in the 8th cycle after the abort. ``tc_rate_abort_q``
+remembers whether ``tc_mode_rate`` differed from ``tc_rate`` in the cycle of
+the abort, whatever else aborted the run then, and becomes ``RATE_CHANGE``
+together with ``ABORTED``. A change of ``tc_mode_rate`` in drain or idle has no
+effect. An accepted start clears ``RATE_CHANGE`` with ``DONE``, ``ABORTED``
+and ``REFUSED``. ``tc_cap_done`` from ``bnq_tc_cap`` ends a run that was not
+aborted, and the machine is idle with ``DONE`` in the next cycle.
+
+A register read reaches ``bnq_tc_ctrl`` as ``tc_reg_rd`` with its word
+address. ``bnq_tc_ctrl`` registers the word at the end of that cycle from its
+flops as they are in it, and the slave takes the word one cycle later. A
+single read accepted on AR in cycle ``a``, with the read side idle and no
+register write waiting, raises ``tc_reg_rd`` in cycle ``a+2``, so it returns
+the registers as they are in cycle ``a+2``.
+
+Playback
+~~~~~~~~
+
+``bnq_tc_play`` issues one memory read every ``4/S`` cycles for the ``S`` of
+``tc_rate``, from ``tc_run_start`` until the last beat of the last pass, with
+no gap at a pass end. The word is in the read register two cycles after the
+read, and the beat is presented from a register in the next cycle, with
+frame start on beat 0 of every pass and ``tlast`` on the last beat of the run.
+``tc_play_tvalid`` is that register gated by ``!tc_run_abort``, so no beat
+reaches the engine in the cycle of an abort. The abort also stops the reads
+and drops the beats in flight. The gate is a combinational path from the
+engine's ``mode_rate`` and ``s_axis_tready`` back to its ``s_axis_tvalid``.
+Neither output depends on ``s_axis_tvalid``, so the path forms no loop.
+``tc_play_first`` and ``tc_play_last`` mark the first and last played beats of
+the run, in the cycle the engine takes them.
+
+Capture and compare
+~~~~~~~~~~~~~~~~~~~
+
+``bnq_tc_cap`` arms L cycles after ``tc_play_first`` and takes every output
+beat from then on (``tc_taken``), and ends the run L cycles after
+``tc_play_last``, whether or not that beat left the engine.
+``tc_run_abort`` masks ``tc_taken`` in its own cycle and disarms the unit, so
+no beat is taken from the cycle of the abort on. A taken beat is written to
+the capture memory one cycle later, or enters ``bnq_tc_cmp``. ``tc_cap_done``
+is raised 7 cycles after the end, and the state register of ``bnq_tc_ctrl``
+adds the eighth. By then every taken beat is stored and counted. An abort in
+the wait state clears the results as the start would have.
+
+With ``COMPARE`` set, the reference reader runs ahead of the output beats
+through a four-entry queue of level indices, so the one-port memory keeps up
+with one beat a clock across the pass wrap. ``bnq_tc_cmp`` registers the beat
+and its reference word, slices every component in the next stage and matches
+the 16 cases (output polarization, reference polarization, rotation) in the
+third. Its counters show the beat 8 cycles after it was taken. The lock chosen
+at the close of a window shows in ``ROT_X``, ``ROT_Y`` and ``SWAP`` 7 cycles
+after the beat that closes it was taken, in time for the next beat counted.
+
+The comparator takes component ``c`` (0 I, 1 Q) of polarization ``p`` of
+symbol ``i`` from bit ``i * SYMBOL_W + p * POL_W + c * BNQ_OUT_W`` of the
+output beat, with ``POL_W = 2 * BNQ_OUT_W`` and
+``SYMBOL_W = BNQ_POLS * POL_W``. The number of symbols in a beat is
+``BNQ_M_TDATA_W / SYMBOL_W``.
 
 Memory ports
 ~~~~~~~~~~~~
