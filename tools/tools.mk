@@ -63,11 +63,14 @@ endef
 EQCHECK = cd $(1) && eqcheck --config job.yaml
 
 # PLACE AND ROUTE
-# The flow runs on the router with the synthesized netlist in place of its own synthesis.
-# $(call PNR_RUN,config,netlist,target)
-PNR_RUN = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(1) \
+# The flow runs on the router with the synthesized netlist in place of its own synthesis. The caller
+# copies the netlist and SDC into the results folder as 1_2_yosys.v and 1_2_yosys.sdc, and -o keeps
+# make from building them again, which would otherwise rerun every stage on each call.
+# $(call PNR_RUN,config,netlist,target,results folder)
+PNR_CORES ?= 4
+PNR_RUN = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(1)) \
 	OPENROAD_EXE=$(shell command -v laypnr) SYNTH_NETLIST_FILES=$(abspath $(2)) \
-	NUM_CORES=$(NPROC) $(3)
+	NUM_CORES=$(PNR_CORES) -o $(abspath $(4))/1_2_yosys.v -o $(abspath $(4))/1_2_yosys.sdc $(3)
 
 # SYNTHESIS LOG
 # An SDC line that synthesis cannot apply is only a warning there, so the log is searched for it.
