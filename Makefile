@@ -15,6 +15,7 @@ TEST_TIMEOUT ?= 900
 
 include tools/tools.mk
 include dv/tests.mk
+include syn/pnr.mk
 
 # The Verilator build is the longest single step, so it starts first.
 ALL_TESTS := tb_verilator $(filter-out tb_verilator,$(UNIT_TESTS) $(TOP_TESTS))

@@ -1,16 +1,22 @@
 PROJECT_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 # DESIGN
-export DESIGN_NAME = bnq_top
-export DESIGN_NICKNAME = bnq
+# PNR_UNIT names the module laid out, the full build (bnq_top, bnq_tc_top) or one of its units.
+PNR_UNIT ?= bnq_top
+PNR_WORK ?= $(PROJECT_DIR)/build/pnr/$(PNR_UNIT)
+export DESIGN_NAME = $(PNR_UNIT)
+export DESIGN_NICKNAME = $(PNR_UNIT)
 export PLATFORM = asap7
+export WORK_HOME = $(PNR_WORK)
 
-export VERILOG_FILES = $(addprefix $(PROJECT_DIR)/,$(filter %.v,$(shell cat $(PROJECT_DIR)/rtl/bnq_stream.f)))
+export VERILOG_FILES := $(addprefix $(PROJECT_DIR)/,$(filter %.v,$(shell cat $(PROJECT_DIR)/rtl/bnq_stream.f $(PROJECT_DIR)/rtl/bnq_tc.f)))
 export VERILOG_INCLUDE_DIRS = $(PROJECT_DIR)/rtl/include
 export SDC_FILE = $(PROJECT_DIR)/syn/bnq.sdc
 
 # MACROS
-BNQ_MACROS = $(basename $(notdir $(shell cat $(PROJECT_DIR)/rtl/bnq_macros.f)))
+# The file lists are read once, as simple variables, because every shell call of the flow expands
+# its exported variables again.
+BNQ_MACROS := $(basename $(notdir $(shell cat $(PROJECT_DIR)/rtl/bnq_macros.f)))
 export ADDITIONAL_LEFS = $(foreach macro,$(BNQ_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(BNQ_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export MACRO_PLACE_HALO = 2 2
@@ -23,5 +29,10 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN
-export CORE_UTILIZATION = 40
+PNR_UTILIZATION ?= 40
+export CORE_UTILIZATION = $(PNR_UTILIZATION)
 export PLACE_DENSITY = 0.60
+
+# REPORTS
+# The final report step also writes the sign-off figures that syn/pnr_check.py reads.
+export POST_FINAL_REPORT_TCL = $(PROJECT_DIR)/syn/pnr_signoff.tcl

@@ -1,0 +1,59 @@
+# PLACE AND ROUTE
+# One unit per call: make pnr PNR_UNIT=bnq_tc_axi. Each unit is synthesized on its own from the
+# test-chip file list, which holds every module of both builds.
+PNR_UNIT ?= bnq_rst_drain
+PNR_FILES ?= $(TEST_CHIP_F)
+PNR_UTILIZATION ?= 40
+PNR_CONFIG := syn/config.mk
+PNR_WORK = $(abspath $(BUILD))/pnr/$(PNR_UNIT)
+PNR_SYNTH_DIR = $(PNR_WORK)/synth
+PNR_NETLIST = $(PNR_SYNTH_DIR)/$(PNR_UNIT).v
+PNR_RESULTS = $(PNR_WORK)/results/asap7/$(PNR_UNIT)/base
+PNR_REPORTS = $(PNR_WORK)/reports/asap7/$(PNR_UNIT)/base
+PNR_LOGS = $(PNR_WORK)/logs/asap7/$(PNR_UNIT)/base
+PNR_EQ_DIR = $(PNR_WORK)/eq
+export PNR_UNIT PNR_WORK PNR_UTILIZATION
+
+.PHONY: pnr pnr-synth pnr-layout pnr-check pnr-eq
+
+# The check and the equivalence run both, and either failing fails the target.
+pnr:
+	$(MAKE) --no-print-directory pnr-synth
+	$(MAKE) --no-print-directory pnr-layout
+	@status=0; \
+	$(MAKE) --no-print-directory pnr-check || status=1; \
+	$(MAKE) --no-print-directory pnr-eq || status=1; \
+	exit $$status
+
+pnr-synth:
+	@rm -rf $(PNR_SYNTH_DIR)
+	@mkdir -p $(PNR_SYNTH_DIR)
+	$(call SYNTH,$(PNR_UNIT),$(PNR_FILES),$(SDC),$(PNR_NETLIST),$(PNR_SYNTH_DIR)/stages) \
+		> $(PNR_SYNTH_DIR)/synth.log 2>&1
+	$(call SYNTH_LOG_CHECK,$(PNR_SYNTH_DIR)/synth.log)
+
+# The layout starts afresh from the netlist of pnr-synth.
+pnr-layout:
+	@test -s $(PNR_NETLIST) || { echo "no netlist for $(PNR_UNIT), run make pnr-synth"; exit 1; }
+	@rm -rf $(PNR_WORK)/results $(PNR_WORK)/reports $(PNR_WORK)/logs $(PNR_WORK)/objects
+	@mkdir -p $(PNR_RESULTS)
+	cp $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v
+	cp $(SDC) $(PNR_RESULTS)/1_2_yosys.sdc
+	$(call PNR_RUN,$(PNR_CONFIG),$(PNR_NETLIST),finish,$(PNR_RESULTS)) > $(PNR_WORK)/flow.log 2>&1
+
+pnr-check:
+	python3 syn/pnr_check.py $(PNR_UNIT) $(PNR_REPORTS) $(PNR_LOGS) $(PNR_SYNTH_DIR)/synth.log \
+		| tee $(PNR_WORK)/check.txt; exit $${PIPESTATUS[0]}
+
+# The routed netlist is compared with the RTL of the unit.
+pnr-eq:
+	@test -s $(PNR_RESULTS)/6_final.v || { echo "no routed netlist for $(PNR_UNIT)"; exit 1; }
+	@rm -rf $(PNR_EQ_DIR)
+	@mkdir -p $(PNR_EQ_DIR)/in
+	$(call EQ_REF,$(PNR_UNIT),$(PNR_FILES),$(PNR_EQ_DIR)/in/ref.v) > $(PNR_EQ_DIR)/ref.log 2>&1
+	cp $(PNR_RESULTS)/6_final.v $(PNR_EQ_DIR)/in/net.v
+	cp -r $(PNR_SYNTH_DIR)/stages $(PNR_EQ_DIR)/in/stages
+	$(call EQ_JOB,$(PNR_UNIT),$(PNR_EQ_DIR))
+	$(call EQCHECK,$(PNR_EQ_DIR)) > $(PNR_EQ_DIR)/eq.log 2>&1; \
+		status=$$?; echo "equivalence of $(PNR_UNIT): exit $$status" | tee $(PNR_EQ_DIR)/result.txt; \
+		exit $$status
