@@ -20,6 +20,9 @@ SIM_THREADS ?= --threads 1 --build-threads 1
 SIM_RUN = poppy sim --timescale 1ns/1ps $(SIM_THREADS) $(SIM_FLAGS) -f $(1) $(2) --top $(3) --seed $(4) \
 	$(if $(strip $(6)),--two-state=random:$(4) $(addprefix --two-state-module ,$(6))) $(5)
 
+# Netlists run without the cells' timing paths and checks, with zero delay.
+GATE_SIM_FLAGS = -nospecify
+
 # SYNTHESIS LINT
 # Macro models are read as trusted black boxes so that only their pins count.
 # $(call SYN_LINT,top,file list)
