@@ -3,7 +3,9 @@
 # test-chip file list, which holds every module of both builds.
 PNR_UNIT ?= bnq_rst_drain
 PNR_FILES ?= $(TEST_CHIP_F)
-PNR_UTILIZATION ?= 40
+# A unit of a few cells gets a lower utilization, because the taps take most of a tiny core.
+PNR_UTILIZATION_bnq_rst_sync := 5
+PNR_UTILIZATION := $(or $(PNR_UTILIZATION_$(PNR_UNIT)),40)
 PNR_CONFIG := syn/config.mk
 PNR_WORK = $(abspath $(BUILD))/pnr/$(PNR_UNIT)
 PNR_SYNTH_DIR = $(PNR_WORK)/synth
@@ -57,3 +59,24 @@ pnr-eq:
 	$(call EQCHECK,$(PNR_EQ_DIR)) > $(PNR_EQ_DIR)/eq.log 2>&1; \
 		status=$$?; echo "equivalence of $(PNR_UNIT): exit $$status" | tee $(PNR_EQ_DIR)/result.txt; \
 		exit $$status
+
+# EVERY UNIT
+# The units of both builds, one layout at a time, smallest first. syn/pnr_units.txt gives the size
+# at which each is laid out. A failing unit does not stop the others, and the summary lists each.
+PNR_UNITS ?= bnq_rst_sync bnq_rst_drain bnq_tc_ctrl bnq_wmem bnq_tc_play bnq_mon bnq_tc_axi \
+	bnq_mon_snap bnq_mon_est bnq_csr bnq_tc_cap bnq_out bnq_in
+
+.PHONY: pnr-all
+pnr-all:
+	@mkdir -p $(BUILD)/pnr
+	@rm -f $(BUILD)/pnr/summary.txt
+	@status=0; \
+	for unit in $(PNR_UNITS); do \
+		if $(MAKE) --no-print-directory pnr PNR_UNIT=$$unit > $(BUILD)/pnr/$$unit.log 2>&1; then \
+			echo "pass $$unit" | tee -a $(BUILD)/pnr/summary.txt; \
+		else \
+			echo "FAIL $$unit" | tee -a $(BUILD)/pnr/summary.txt; status=1; \
+		fi; \
+	done; \
+	exit $$status
+include dv/gate/gate.mk

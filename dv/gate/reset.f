@@ -1,0 +1,3 @@
+-f rtl/bnq_macros.f
++incdir+rtl/include
+dv/gate/bnq_gate_reset_tb.sv

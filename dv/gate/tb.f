@@ -1,0 +1,4 @@
+-f rtl/bnq_macros.f
++incdir+rtl/include
++incdir+dv/tb
+dv/tb/bnq_tb.sv
