@@ -15,4 +15,9 @@ set_output_delay -clock clk -min -50 [all_outputs]
 # RESET
 # rst_n is asserted asynchronously and released through the two-flop reset synchronizer,
 # so no path from the port is timed. The release is timed from the synchronizer onwards.
-set_false_path -from [get_ports rst_n]
+# A unit laid out on its own takes the same exception where it has the port, and a unit
+# without one (a datapath stage that is never reset) has nothing to except.
+set reset_ports [get_ports -quiet rst_n]
+if {[llength $reset_ports] > 0} {
+  set_false_path -from $reset_ports
+}
