@@ -33,6 +33,9 @@ PNR_UTILIZATION ?= 40
 export CORE_UTILIZATION = $(PNR_UTILIZATION)
 export PLACE_DENSITY = 0.60
 
+# HOLD
+export POST_CTS_TCL = $(PROJECT_DIR)/syn/pnr_hold.tcl
+
 # REPORTS
 # The final report step also writes the sign-off figures that syn/pnr_check.py reads.
 export POST_FINAL_REPORT_TCL = $(PROJECT_DIR)/syn/pnr_signoff.tcl
