@@ -3,8 +3,13 @@
 # test-chip file list, which holds every module of both builds.
 PNR_UNIT ?= bnq_rst_drain
 PNR_FILES ?= $(TEST_CHIP_F)
-# A unit of a few cells gets a lower utilization, because the taps take most of a tiny core.
+# A unit of a few cells gets a lower utilization, because the taps take most of a tiny core. A unit
+# with far more ports than cells gets one that leaves room for its pins on the die edge (bnq_mlp_tile
+# has 4,916 ports, which need about 472 um of edge).
 PNR_UTILIZATION_bnq_rst_sync := 5
+PNR_UTILIZATION_bnq_mlp_tile := 3
+PNR_UTILIZATION_bnq_csr := 30
+PNR_UTILIZATION_bnq_adapt_switch := 25
 PNR_UTILIZATION := $(or $(PNR_UTILIZATION_$(PNR_UNIT)),40)
 PNR_CONFIG := syn/config.mk
 PNR_WORK = $(abspath $(BUILD))/pnr/$(PNR_UNIT)
