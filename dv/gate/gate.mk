@@ -31,7 +31,13 @@ gate_reset_tc:
 	$(call sim_test,$@,dv/gate/tc_reset.f,$(GATE_CELLS) $(GATE_TC_NETLIST),bnq_gate_tc_reset_tb,1,,)
 
 # TOP-LEVEL TEST
-# The shortest top-level test, with the seed and test of tb_review_streams.
+# The shortest top-level test, with the seed and test of tb_review_streams. The testbench names one
+# net inside bnq_top, so the netlist's top module is renamed and placed in a shell of the RTL's name.
+GATE_SHELL_NETLIST = $(BUILD)/gate/bnq_top_gates.v
+
 gate_tb_review_streams:
 	$(call gate_netlist,$(GATE_TOP_NETLIST),make synth)
-	$(call sim_test,$@,dv/gate/tb.f,$(TB_C) $(GATE_CELLS) $(GATE_TOP_NETLIST),bnq_tb,84,+TEST=review_streams,)
+	@mkdir -p $(dir $(GATE_SHELL_NETLIST))
+	sed 's/^module bnq_top(/module bnq_top_gates(/' $(GATE_TOP_NETLIST) > $(GATE_SHELL_NETLIST)
+	@test $$(grep -c '^module bnq_top_gates(' $(GATE_SHELL_NETLIST)) -eq 1
+	$(call sim_test,$@,dv/gate/tb.f,$(TB_C) $(GATE_CELLS) $(GATE_SHELL_NETLIST),bnq_tb,84,+TEST=review_streams,)

@@ -2,3 +2,4 @@
 +incdir+rtl/include
 +incdir+dv/tb
 dv/tb/bnq_tb.sv
+dv/gate/bnq_gate_top_shell.sv
