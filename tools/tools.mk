@@ -34,7 +34,9 @@ SYN_LINT = gatesyn lint --top $(1) --rules chip --no-latches \
 # The standard cell libraries come first because the first Liberty file sets the time unit (ps).
 # $(call SYNTH,top,file list,sdc,netlist,stages folder)
 SYNTH_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
-SYNTH = gatesyn --top $(1) \
+# The netlist is the same at any thread count.
+SYNTH_THREADS ?= 1
+SYNTH = gatesyn --top $(1) --threads $(SYNTH_THREADS) \
 	$(addprefix --lib ,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)) \
 	$(addprefix --dont-use ,$(SYNTH_DONT_USE)) \
 	--sdc $(3) --same-polarity --stages $(5) -o $(4) -f $(2)
