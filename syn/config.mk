@@ -19,7 +19,8 @@ export SDC_FILE = $(PROJECT_DIR)/syn/bnq.sdc
 BNQ_MACROS := $(basename $(notdir $(shell cat $(PROJECT_DIR)/rtl/bnq_macros.f)))
 export ADDITIONAL_LEFS = $(foreach macro,$(BNQ_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(BNQ_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
-export MACRO_PLACE_HALO = 2 2
+PNR_MACRO_HALO ?= 2 2
+export MACRO_PLACE_HALO = $(PNR_MACRO_HALO)
 export GDS_ALLOW_EMPTY = fake.*
 
 # CORNERS

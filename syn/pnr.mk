@@ -11,6 +11,13 @@ PNR_UTILIZATION_bnq_mlp_tile := 3
 PNR_UTILIZATION_bnq_csr := 30
 PNR_UTILIZATION_bnq_adapt_switch := 25
 PNR_UTILIZATION := $(or $(PNR_UTILIZATION_$(PNR_UNIT)),40)
+
+# The release memory of bnq_out is three macros in a row with their pins on M4 facing the logic.
+# With the default halo of 2 um the router left 119 spacing faults and shorts on M4 and M5 beside
+# the pins, so that unit gets a wider halo and more room.
+PNR_UTILIZATION_bnq_out := 25
+PNR_MACRO_HALO_bnq_out := 6 6
+PNR_MACRO_HALO := $(or $(PNR_MACRO_HALO_$(PNR_UNIT)),2 2)
 PNR_CONFIG := syn/config.mk
 PNR_WORK = $(abspath $(BUILD))/pnr/$(PNR_UNIT)
 PNR_SYNTH_DIR = $(PNR_WORK)/synth
@@ -19,7 +26,7 @@ PNR_RESULTS = $(PNR_WORK)/results/asap7/$(PNR_UNIT)/base
 PNR_REPORTS = $(PNR_WORK)/reports/asap7/$(PNR_UNIT)/base
 PNR_LOGS = $(PNR_WORK)/logs/asap7/$(PNR_UNIT)/base
 PNR_EQ_DIR = $(PNR_WORK)/eq
-export PNR_UNIT PNR_WORK PNR_UTILIZATION
+export PNR_UNIT PNR_WORK PNR_UTILIZATION PNR_MACRO_HALO
 
 .PHONY: pnr pnr-synth pnr-layout pnr-check pnr-eq
 
