@@ -7,7 +7,7 @@ PNR_FILES ?= $(TEST_CHIP_F)
 # with far more ports than cells gets one that leaves room for its pins on the die edge (bnq_mlp_tile
 # has 4,916 ports, which need about 472 um of edge).
 PNR_UTILIZATION_bnq_rst_sync := 5
-PNR_UTILIZATION_bnq_mlp_tile := 3
+PNR_UTILIZATION_bnq_mlp_tile := 2.5
 PNR_UTILIZATION_bnq_csr := 30
 PNR_UTILIZATION_bnq_adapt_switch := 25
 PNR_UTILIZATION := $(or $(PNR_UTILIZATION_$(PNR_UNIT)),40)
