@@ -3,6 +3,7 @@
 # test-chip file list, which holds every module of both builds.
 PNR_UNIT ?= bnq_rst_drain
 PNR_FILES ?= $(TEST_CHIP_F)
+
 # A unit of a few cells gets a lower utilization, because the taps take most of a tiny core. A unit
 # with far more ports than cells gets one that leaves room for its pins on the die edge (bnq_mlp_tile
 # has 4,916 ports, which need about 472 um of edge).
@@ -10,7 +11,6 @@ PNR_UTILIZATION_bnq_rst_sync := 5
 PNR_UTILIZATION_bnq_mlp_tile := 2.5
 PNR_UTILIZATION_bnq_csr := 30
 PNR_UTILIZATION_bnq_adapt_switch := 25
-PNR_UTILIZATION := $(or $(PNR_UTILIZATION_$(PNR_UNIT)),40)
 
 # Register-file macros with their pins close to the logic or the core ring need a wider halo than
 # the default 2 um. With it, the router left 119 spacing faults and shorts on M4 and M5 beside the
@@ -20,7 +20,10 @@ PNR_UTILIZATION_bnq_out := 25
 PNR_MACRO_HALO_bnq_out := 6 6
 PNR_UTILIZATION_bnq_adapt_queue := 25
 PNR_MACRO_HALO_bnq_adapt_queue := 6 6
+
+PNR_UTILIZATION := $(or $(PNR_UTILIZATION_$(PNR_UNIT)),40)
 PNR_MACRO_HALO := $(or $(PNR_MACRO_HALO_$(PNR_UNIT)),2 2)
+
 PNR_CONFIG := syn/config.mk
 PNR_WORK = $(abspath $(BUILD))/pnr/$(PNR_UNIT)
 PNR_SYNTH_DIR = $(PNR_WORK)/synth
