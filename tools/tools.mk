@@ -32,18 +32,19 @@ SYN_LINT = gatesyn lint --top $(1) --rules chip --no-latches \
 
 # SYNTHESIS
 # The standard cell libraries come first because the first Liberty file sets the time unit (ps).
-# $(call SYNTH,top,file list,sdc,netlist,stages folder)
+# $(call SYNTH,top,file list,sdc,netlist,stages folder[,parameters of the top as NAME=VALUE])
 SYNTH_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 # The netlist is the same at any thread count.
 SYNTH_THREADS ?= 1
 SYNTH = gatesyn --top $(1) --threads $(SYNTH_THREADS) \
 	$(addprefix --lib ,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)) \
 	$(addprefix --dont-use ,$(SYNTH_DONT_USE)) \
-	--sdc $(3) --same-polarity --stages $(5) -o $(4) -f $(2)
+	--sdc $(3) --same-polarity --stages $(5) $(addprefix -G ,$(6)) -o $(4) -f $(2)
 
 # EQUIVALENCE
-# $(call EQ_REF,top,file list,reference)
-EQ_REF = gatesyn ref --top $(1) $(addprefix --lib ,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)) -o $(3) -f $(2)
+# $(call EQ_REF,top,file list,reference[,parameters of the top as NAME=VALUE])
+EQ_REF = gatesyn ref --top $(1) $(addprefix --lib ,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)) \
+	$(addprefix -G ,$(4)) -o $(3) -f $(2)
 
 # The job runs in its own folder with the reference, netlist and stages one folder below.
 # $(call EQ_JOB,top,folder) writes folder/job.yaml
