@@ -4,6 +4,11 @@
 PNR_UNIT ?= bnq_rst_drain
 PNR_FILES ?= $(TEST_CHIP_F)
 
+# Parameters of the unit as NAME=VALUE, for a unit that is instantiated with other values than its
+# defaults (make pnr PNR_UNIT=bnq_cpr_fd PNR_PARAMS=DECISION_AIDED=1). Each set has its own folder.
+PNR_PARAMS ?=
+PNR_NAME = $(PNR_UNIT)$(subst =,,$(addprefix _,$(PNR_PARAMS)))
+
 # A unit of a few cells gets a lower utilization, because the taps take most of a tiny core. A unit
 # with far more ports than cells gets one that leaves room for its pins on the die edge (bnq_mlp_tile
 # has 4,916 ports, which need about 472 um of edge).
@@ -25,7 +30,7 @@ PNR_UTILIZATION := $(or $(PNR_UTILIZATION_$(PNR_UNIT)),40)
 PNR_MACRO_HALO := $(or $(PNR_MACRO_HALO_$(PNR_UNIT)),2 2)
 
 PNR_CONFIG := syn/config.mk
-PNR_WORK = $(abspath $(BUILD))/pnr/$(PNR_UNIT)
+PNR_WORK = $(abspath $(BUILD))/pnr/$(PNR_NAME)
 PNR_SYNTH_DIR = $(PNR_WORK)/synth
 PNR_NETLIST = $(PNR_SYNTH_DIR)/$(PNR_UNIT).v
 PNR_RESULTS = $(PNR_WORK)/results/asap7/$(PNR_UNIT)/base
@@ -48,7 +53,7 @@ pnr:
 pnr-synth:
 	@rm -rf $(PNR_SYNTH_DIR)
 	@mkdir -p $(PNR_SYNTH_DIR)
-	$(call SYNTH,$(PNR_UNIT),$(PNR_FILES),$(SDC),$(PNR_NETLIST),$(PNR_SYNTH_DIR)/stages) \
+	$(call SYNTH,$(PNR_UNIT),$(PNR_FILES),$(SDC),$(PNR_NETLIST),$(PNR_SYNTH_DIR)/stages,$(PNR_PARAMS)) \
 		> $(PNR_SYNTH_DIR)/synth.log 2>&1
 	$(call SYNTH_LOG_CHECK,$(PNR_SYNTH_DIR)/synth.log)
 
@@ -62,7 +67,7 @@ pnr-layout:
 	$(call PNR_RUN,$(PNR_CONFIG),$(PNR_NETLIST),finish,$(PNR_RESULTS)) > $(PNR_WORK)/flow.log 2>&1
 
 pnr-check:
-	python3 syn/pnr_check.py $(PNR_UNIT) $(PNR_REPORTS) $(PNR_LOGS) $(PNR_SYNTH_DIR)/synth.log \
+	python3 syn/pnr_check.py $(PNR_NAME) $(PNR_REPORTS) $(PNR_LOGS) $(PNR_SYNTH_DIR)/synth.log \
 		| tee $(PNR_WORK)/check.txt; exit $${PIPESTATUS[0]}
 
 # The routed netlist is compared with the RTL of the unit.
@@ -70,7 +75,7 @@ pnr-eq:
 	@test -s $(PNR_RESULTS)/6_final.v || { echo "no routed netlist for $(PNR_UNIT)"; exit 1; }
 	@rm -rf $(PNR_EQ_DIR)
 	@mkdir -p $(PNR_EQ_DIR)/in
-	$(call EQ_REF,$(PNR_UNIT),$(PNR_FILES),$(PNR_EQ_DIR)/in/ref.v) > $(PNR_EQ_DIR)/ref.log 2>&1
+	$(call EQ_REF,$(PNR_UNIT),$(PNR_FILES),$(PNR_EQ_DIR)/in/ref.v,$(PNR_PARAMS)) > $(PNR_EQ_DIR)/ref.log 2>&1
 	cp $(PNR_RESULTS)/6_final.v $(PNR_EQ_DIR)/in/net.v
 	cp -r $(PNR_SYNTH_DIR)/stages $(PNR_EQ_DIR)/in/stages
 	$(call EQ_JOB,$(PNR_UNIT),$(PNR_EQ_DIR))
