@@ -3,6 +3,7 @@ kept
 order
 two_beats
 progress
+drain
 reach
 
 [options]
@@ -20,6 +21,7 @@ kept: read_slang -D IN_KEPT -f in.f
 order: read_slang -D IN_ORDER -f in.f
 two_beats: read_slang -D IN_TWO_BEATS -f in.f
 progress: read_slang -D IN_PROGRESS -f in.f
+drain: read_slang -D IN_DRAIN -f in.f
 reach: read_slang -D IN_REACH -f in.f
 # Both AGCs are cut points, so the samples after them are free.
 cutpoint -blackbox

@@ -12,5 +12,7 @@ bind bnq_in bnq_in_formal u_formal (
     .in_stamp_valid(in_stamp_valid),
     .in_stamp      (in_stamp),
     .in_cut_valid_q(in_cut_valid_q),
-    .drain_hold    (drain_hold)
+    .drain_hold    (drain_hold),
+    .in_valid      (in_valid),
+    .in_tag        (in_tag)
 );
