@@ -1,0 +1,105 @@
+module bnq_rst_drain_formal (
+    input logic clk,
+    input logic rst_n,
+    input logic csr_dp_rst_n,
+    input logic drain_hold,
+    input logic drain_dp_rst_n,
+    input logic [1:0] drain_state_q,
+    input logic [8:0] drain_count_q
+);
+
+  localparam logic [8:0] Drain = 9'd256;  // cycles the datapath runs on after CTRL.DP_RESET
+
+  // RESET AT THE START
+  // csr_dp_rst_n is a register of bnq_csr on the same reset, so it is low in the first cycle after it.
+  logic live_q = 1'b0;
+  logic first_q = 1'b1;
+
+  always_ff @(posedge clk) begin
+    live_q  <= 1'b1;
+    first_q <= !live_q;
+  end
+
+  always_comb begin
+    assume (rst_n == live_q);
+    if (first_q) assume (!csr_dp_rst_n);
+  end
+
+  // DRAIN AFTER A REQUEST
+  // A request counts from the first cycle in which csr_dp_rst_n is low after a cycle in which it was
+  // high, while the datapath runs, and lasts until the datapath reset ends.
+  logic request_q;
+  logic [8:0] count_q;
+  logic csr_q;
+  logic hold_q;
+  logic dp_q;
+
+  wire request_start = csr_q && !csr_dp_rst_n && drain_dp_rst_n;
+  wire request_end = request_q && !dp_q && drain_dp_rst_n;
+  wire request_new = request_start && (!request_q || request_end);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_q <= 1'b0;
+      count_q   <= 9'd0;
+      csr_q     <= 1'b0;
+      hold_q    <= 1'b1;
+      dp_q      <= 1'b0;
+    end else begin
+      csr_q  <= csr_dp_rst_n;
+      hold_q <= drain_hold;
+      dp_q   <= drain_dp_rst_n;
+      if (request_new) begin
+        request_q <= 1'b1;
+        count_q   <= 9'd1;
+      end else if (request_q) begin
+        if (request_end) request_q <= 1'b0;
+        if (count_q != 9'h1ff) count_q <= count_q + 9'd1;
+      end
+    end
+  end
+
+  wire [8:0] cycle = request_new ? 9'd0 : count_q;
+  wire in_request = request_q || request_start;
+
+  // PROPERTIES
+  always_comb begin
+    if (live_q) begin
+`ifdef DRAIN_TIME
+      // The datapath runs for 256 cycles from the request, then is held in reset for at least two cycles.
+      if (in_request && cycle < Drain) assert (drain_dp_rst_n && drain_hold);
+      if (in_request && (cycle == Drain || cycle == Drain + 9'd1)) assert (!drain_dp_rst_n && drain_hold);
+      // The proof is by induction, so it also proves where the sequence of the unit stands.
+      if (in_request && cycle == 9'd0) assert (drain_state_q == 2'd0);
+      if (in_request && cycle != 9'd0 && cycle < Drain) assert (drain_state_q == 2'd1 && drain_count_q == cycle - 9'd1);
+      if (in_request && cycle >= Drain && !drain_dp_rst_n)
+        assert (drain_state_q == 2'd2 && (cycle != Drain || drain_count_q == 9'd0) &&
+                (cycle != Drain + 9'd1 || drain_count_q == 9'd1));
+      if (in_request && cycle >= Drain && drain_dp_rst_n) assert (!dp_q && cycle >= Drain + 9'd2);
+      if (request_q) assert (count_q != 9'd0);
+      if (!in_request) assert (drain_state_q != 2'd1);
+      assert (drain_state_q != 2'd3);
+`endif
+`ifdef DRAIN_RULES
+      // The rules that bnq_in and bnq_out take as given: no datapath reset outside a hold, and a hold that
+      // ends only as the datapath reset ends.
+      assert (drain_dp_rst_n || drain_hold);
+      if (hold_q && !drain_hold) assert (drain_dp_rst_n && !dp_q);
+      if (!csr_dp_rst_n) assert (drain_hold);
+`endif
+    end
+  end
+
+  // REACHABILITY
+  // A request lasts until the datapath reset ends, so once one starts the proof meets every cycle count
+  // above. The covers stop at the start, because the reset itself lies 256 cycles deep.
+`ifdef DRAIN_REACH
+  always_comb begin
+    if (live_q) begin
+      cover (in_request && cycle == 9'd8 && csr_dp_rst_n);
+      cover (in_request && cycle == 9'd8 && !csr_dp_rst_n);
+    end
+  end
+`endif
+
+endmodule

@@ -1,0 +1,9 @@
+bind bnq_rst_drain bnq_rst_drain_formal u_formal (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .csr_dp_rst_n  (csr_dp_rst_n),
+    .drain_hold    (drain_hold),
+    .drain_dp_rst_n(drain_dp_rst_n),
+    .drain_state_q (drain_state_q),
+    .drain_count_q (drain_count_q)
+);
