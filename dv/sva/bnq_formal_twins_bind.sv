@@ -2,6 +2,8 @@ bind bnq_in bnq_in_twin_chk u_twin (
     .clk           (clk),
     .rst_n         (rst_n),
     .s_axis_tuser  (s_axis_tuser[0]),
+    .csr_cfg0      (csr_cfg0),
+    .csr_cfg1      (csr_cfg1),
     .csr_epoch     (csr_epoch),
     .out_time      (out_time),
     .in_land       (in_land),
@@ -10,7 +12,9 @@ bind bnq_in bnq_in_twin_chk u_twin (
     .in_stamp_valid(in_stamp_valid),
     .in_stamp      (in_stamp),
     .in_cut_valid_q(in_cut_valid_q),
-    .drain_hold    (drain_hold)
+    .drain_hold    (drain_hold),
+    .in_valid      (in_valid),
+    .in_tag        (in_tag)
 );
 
 bind bnq_csr bnq_csr_twin_chk u_twin (
@@ -57,4 +61,33 @@ bind bnq_wmem bnq_wmem_twin_chk u_twin (
       g_bank[1].wmem_ld_here ? wmem_ld_addr_q : wmem_op_word_q,
       g_bank[0].wmem_ld_here ? wmem_ld_addr_q : wmem_op_word_q
     })
+);
+
+bind bnq_out bnq_out_twin_chk u_twin (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .csr_cfg0             (csr_cfg0),
+    .csr_cfg1             (csr_cfg1),
+    .mlp_valid            (mlp_valid),
+    .mlp_tag              (mlp_tag),
+    .in_stamp_valid       (in_stamp_valid),
+    .in_stamp             (in_stamp),
+    .drain_hold           (drain_hold),
+    .out_time             (out_time),
+    .m_axis_tvalid        (m_axis_tvalid),
+    .m_axis_word          ({m_axis_tlast, m_axis_tuser, m_axis_tdata}),
+    .out_late             (out_late),
+    .out_complete_s1      (out_complete_s1),
+    .out_word_s1          ({out_last_s1, out_user_s1, out_merged_s1}),
+    .out_release          (out_release),
+    .out_stamp_write_ptr_q(out_stamp_write_ptr_q),
+    .out_stamp_read_ptr_q (out_stamp_read_ptr_q)
+);
+
+bind bnq_rst_drain bnq_rst_drain_twin_chk u_twin (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .csr_dp_rst_n  (csr_dp_rst_n),
+    .drain_hold    (drain_hold),
+    .drain_dp_rst_n(drain_dp_rst_n)
 );

@@ -29,3 +29,5 @@ dv/sva/bnq_tc_ctrl_chk.sv
 dv/sva/bnq_tc_play_chk.sv
 dv/sva/bnq_tc_cap_chk.sv
 dv/sva/bnq_tc_bind.sv
+dv/sva/bnq_formal_twins_tc_chk.sv
+dv/sva/bnq_formal_twins_tc_bind.sv
