@@ -910,7 +910,9 @@ than 32 bytes to a word is a read-modify-write. Consecutive beats of one burst
 into the same word are merged, so an INCR burst of full beats writes each word
 once and sustains one beat per clock. Writes honour ``wstrb`` per byte in the
 memories and in the registers. The last write beat of a burst is the one that
-``awlen`` gives, and ``wlast`` is not checked.
+``awlen`` gives, and ``wlast`` is not checked. Strobes outside the byte lanes of a
+narrow beat (the bytes from the beat's address to the end of its size-aligned
+container) are ignored.
 
 ================================================================  ==============================================
 Case                                                              Response

@@ -146,6 +146,7 @@ module bnq_tc_axi (
   wire [BNQ_AXI_ID_W-1:0] aw_beat_id;
   wire [BNQ_TC_WORD_ADDR_W-1:0] aw_beat_word;
   wire [LANE_W-1:0] aw_beat_lane;
+  wire [BNQ_AXI_STRB_W-1:0] aw_beat_bytes;
   wire [1:0] aw_beat_resp;
   wire aw_beat_mem;
   wire aw_beat_capt;
@@ -175,6 +176,7 @@ module bnq_tc_axi (
       .beat_id      (aw_beat_id),
       .beat_word    (aw_beat_word),
       .beat_lane    (aw_beat_lane),
+      .beat_bytes   (aw_beat_bytes),
       .beat_resp    (aw_beat_resp),
       .beat_mem     (aw_beat_mem),
       .beat_capt    (aw_beat_capt),
@@ -221,6 +223,7 @@ module bnq_tc_axi (
       .beat_id      (ar_beat_id),
       .beat_word    (ar_beat_word),
       .beat_lane    (ar_beat_lane),
+      .beat_bytes   (),
       .beat_resp    (ar_beat_resp),
       .beat_mem     (ar_beat_mem),
       .beat_capt    (ar_beat_capt),
@@ -266,6 +269,7 @@ module bnq_tc_axi (
       .beat_id      (aw_beat_id),
       .beat_word    (aw_beat_word),
       .beat_lane    (aw_beat_lane),
+      .beat_bytes   (aw_beat_bytes),
       .beat_resp    (aw_beat_resp),
       .beat_mem     (aw_beat_mem),
       .beat_capt    (aw_beat_capt),

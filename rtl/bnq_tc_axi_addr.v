@@ -17,6 +17,7 @@ module bnq_tc_axi_addr (
     beat_id,
     beat_word,
     beat_lane,
+    beat_bytes,
     beat_resp,
     beat_mem,
     beat_capt,
@@ -36,6 +37,7 @@ module bnq_tc_axi_addr (
   localparam WRAP_W = 7;  // 16 beats of 8 bytes
   localparam LANE_W = 2;
   localparam WORD_LOW = 5;  // 32-byte words
+  localparam BYTE_W = 3;  // byte within a 64-bit lane
   localparam [OFFSET_W-1:0] REG_END = {8'd0, BNQ_TC_REG_END};
 
   input wire clk;
@@ -61,6 +63,7 @@ module bnq_tc_axi_addr (
   output wire [BNQ_AXI_ID_W-1:0] beat_id;
   output wire [BNQ_TC_WORD_ADDR_W-1:0] beat_word;
   output wire [LANE_W-1:0] beat_lane;
+  output wire [BNQ_AXI_STRB_W-1:0] beat_bytes;  // byte lanes the beat owns
   output wire [1:0] beat_resp;
   output wire beat_mem;  // memory beat with OKAY
   output wire beat_capt;  // capture memory, else playback
@@ -201,6 +204,22 @@ module bnq_tc_axi_addr (
   assign beat_id = tc_act_id_q;
   assign beat_word = tc_act_addr_q[OFFSET_W-1:WORD_LOW];
   assign beat_lane = tc_act_addr_q[WORD_LOW-1:3];
+
+  // BYTE LANES
+  // A narrow beat owns the bytes from its address to the end of its size-aligned container, so
+  // strobes outside them are dropped.
+  wire [BYTE_W:0] tc_act_span = ({{BYTE_W{1'b0}}, 1'b1} << tc_act_size_q) - 1'b1;
+  wire [BYTE_W-1:0] tc_act_first_byte = tc_act_addr_q[BYTE_W-1:0];
+  wire [BYTE_W-1:0] tc_act_last_byte = tc_act_first_byte | tc_act_span[BYTE_W-1:0];
+  genvar byte_lane;
+
+  generate
+    for (byte_lane = 0; byte_lane < BNQ_AXI_STRB_W; byte_lane = byte_lane + 1) begin : g_byte
+      localparam [BYTE_W-1:0] LANE_BYTE = byte_lane;
+      assign beat_bytes[byte_lane] = (LANE_BYTE >= tc_act_first_byte) &&
+          (LANE_BYTE <= tc_act_last_byte);
+    end
+  endgenerate
   assign beat_mem = !tc_act_fault_q && (tc_act_play || tc_act_capt);
   assign beat_capt = tc_act_capt;
   assign beat_reg = !tc_act_fault_q && tc_act_register;

@@ -15,6 +15,7 @@ module bnq_tc_axi_wr (
     beat_id,
     beat_word,
     beat_lane,
+    beat_bytes,
     beat_resp,
     beat_mem,
     beat_capt,
@@ -71,6 +72,7 @@ module bnq_tc_axi_wr (
   input wire [BNQ_AXI_ID_W-1:0] beat_id;
   input wire [BNQ_TC_WORD_ADDR_W-1:0] beat_word;
   input wire [LANE_W-1:0] beat_lane;
+  input wire [BNQ_AXI_STRB_W-1:0] beat_bytes;
   input wire [1:0] beat_resp;
   input wire beat_mem;
   input wire beat_capt;
@@ -180,7 +182,7 @@ module bnq_tc_axi_wr (
   always @(posedge clk) begin
     if (beat_take) begin
       tc_w1_data_q  <= s_axi_wdata;
-      tc_w1_strb_q  <= s_axi_wstrb;
+      tc_w1_strb_q  <= s_axi_wstrb & beat_bytes;
       tc_w1_id_q    <= beat_id;
       tc_w1_word_q  <= beat_word;
       tc_w1_lane_q  <= beat_lane;
