@@ -5,7 +5,8 @@ module bnq_rst_drain_formal (
     input logic drain_hold,
     input logic drain_dp_rst_n,
     input logic [1:0] drain_state_q,
-    input logic [8:0] drain_count_q
+    input logic [8:0] drain_age_q,
+    input logic       drain_reset_seen_q
 );
 
   localparam logic [8:0] Drain = 9'd256;  // cycles the datapath runs on after CTRL.DP_RESET
@@ -27,20 +28,24 @@ module bnq_rst_drain_formal (
 
   // DRAIN AFTER A REQUEST
   // A request counts from the first cycle in which csr_dp_rst_n is low after a cycle in which it was
-  // high, while the datapath runs, and lasts until the datapath reset ends.
+  // high, and a later request restarts the count. A request that meets a running datapath drains it.
   logic request_q;
+  logic running_q;  // the datapath ran when the latest request came
   logic [8:0] count_q;
   logic csr_q;
   logic hold_q;
   logic dp_q;
 
-  wire request_start = csr_q && !csr_dp_rst_n && drain_dp_rst_n;
+  wire request_start = csr_q && !csr_dp_rst_n;
   wire request_end = request_q && !dp_q && drain_dp_rst_n;
-  wire request_new = request_start && (!request_q || request_end);
+  wire [8:0] cycle = request_start ? 9'd0 : count_q;
+  wire in_request = request_start || (request_q && !request_end);
+  wire running = request_start ? drain_dp_rst_n : running_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       request_q <= 1'b0;
+      running_q <= 1'b0;
       count_q   <= 9'd0;
       csr_q     <= 1'b0;
       hold_q    <= 1'b1;
@@ -49,8 +54,9 @@ module bnq_rst_drain_formal (
       csr_q  <= csr_dp_rst_n;
       hold_q <= drain_hold;
       dp_q   <= drain_dp_rst_n;
-      if (request_new) begin
+      if (request_start) begin
         request_q <= 1'b1;
+        running_q <= drain_dp_rst_n;
         count_q   <= 9'd1;
       end else if (request_q) begin
         if (request_end) request_q <= 1'b0;
@@ -59,25 +65,25 @@ module bnq_rst_drain_formal (
     end
   end
 
-  wire [8:0] cycle = request_new ? 9'd0 : count_q;
-  wire in_request = request_q || request_start;
-
   // PROPERTIES
   always_comb begin
     if (live_q) begin
 `ifdef DRAIN_TIME
-      // The datapath runs for 256 cycles from the request, then is held in reset for at least two cycles.
-      if (in_request && cycle < Drain) assert (drain_dp_rst_n && drain_hold);
+      // The datapath runs for 256 cycles from the latest request, then is held in reset for at least two
+      // cycles, and the input stays held until 259 cycles after that request.
+      if (in_request && running && cycle < Drain) assert (drain_dp_rst_n && drain_hold);
       if (in_request && (cycle == Drain || cycle == Drain + 9'd1)) assert (!drain_dp_rst_n && drain_hold);
+      if (in_request && cycle <= Drain + 9'd1) assert (drain_hold);
       // The proof is by induction, so it also proves where the sequence of the unit stands.
-      if (in_request && cycle == 9'd0) assert (drain_state_q == 2'd0);
-      if (in_request && cycle != 9'd0 && cycle < Drain) assert (drain_state_q == 2'd1 && drain_count_q == cycle - 9'd1);
-      if (in_request && cycle >= Drain && !drain_dp_rst_n)
-        assert (drain_state_q == 2'd2 && (cycle != Drain || drain_count_q == 9'd0) &&
-                (cycle != Drain + 9'd1 || drain_count_q == 9'd1));
-      if (in_request && cycle >= Drain && drain_dp_rst_n) assert (!dp_q && cycle >= Drain + 9'd2);
+      if (in_request && cycle != 9'd0) assert (drain_age_q == ((cycle >= Drain + 9'd1) ? Drain + 9'd1 : cycle));
+      if (in_request && running && cycle != 9'd0 && cycle < Drain) assert (drain_state_q == 2'd1);
+      if (in_request && !running && cycle != 9'd0) assert (drain_state_q == 2'd2 && !drain_dp_rst_n);
+      if (in_request && cycle >= Drain && !drain_dp_rst_n) assert (drain_state_q == 2'd2);
+      if (in_request && cycle >= Drain + 9'd1 && !drain_dp_rst_n) assert (drain_reset_seen_q);
+      if (in_request && cycle >= Drain && drain_dp_rst_n) assert (drain_state_q == 2'd0);
       if (request_q) assert (count_q != 9'd0);
-      if (!in_request) assert (drain_state_q != 2'd1);
+      if (!in_request && !request_end) assert (drain_state_q != 2'd1);
+      if (request_end) assert (count_q >= Drain + 9'd2);
       assert (drain_state_q != 2'd3);
 `endif
 `ifdef DRAIN_RULES

@@ -5,5 +5,6 @@ bind bnq_rst_drain bnq_rst_drain_formal u_formal (
     .drain_hold    (drain_hold),
     .drain_dp_rst_n(drain_dp_rst_n),
     .drain_state_q (drain_state_q),
-    .drain_count_q (drain_count_q)
+    .drain_age_q   (drain_age_q),
+    .drain_reset_seen_q(drain_reset_seen_q)
 );

@@ -590,21 +590,24 @@ module bnq_rst_drain_twin_chk (
   localparam logic [8:0] Drain = 9'd256;
 
   // DRAIN AFTER A REQUEST
+  // A later request restarts the count, and a request that meets a running datapath drains it.
   logic request_q;
+  logic running_q;
   logic [8:0] count_q;
   logic csr_q;
   logic hold_q;
   logic dp_q;
 
-  wire request_start = csr_q && !csr_dp_rst_n && drain_dp_rst_n;
+  wire request_start = csr_q && !csr_dp_rst_n;
   wire request_end = request_q && !dp_q && drain_dp_rst_n;
-  wire request_new = request_start && (!request_q || request_end);
-  wire [8:0] cycle = request_new ? 9'd0 : count_q;
-  wire in_request = request_q || request_start;
+  wire [8:0] cycle = request_start ? 9'd0 : count_q;
+  wire in_request = request_start || (request_q && !request_end);
+  wire running = request_start ? drain_dp_rst_n : running_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       request_q <= 1'b0;
+      running_q <= 1'b0;
       count_q   <= 9'd0;
       csr_q     <= 1'b0;
       hold_q    <= 1'b1;
@@ -613,8 +616,9 @@ module bnq_rst_drain_twin_chk (
       csr_q  <= csr_dp_rst_n;
       hold_q <= drain_hold;
       dp_q   <= drain_dp_rst_n;
-      if (request_new) begin
+      if (request_start) begin
         request_q <= 1'b1;
+        running_q <= drain_dp_rst_n;
         count_q   <= 9'd1;
       end else if (request_q) begin
         if (request_end) request_q <= 1'b0;
@@ -625,13 +629,18 @@ module bnq_rst_drain_twin_chk (
 
   // PROVED PROPERTIES
   a_drain_run :
-  assert property (@(posedge clk) disable iff (!rst_n) in_request && cycle < Drain |-> drain_dp_rst_n && drain_hold)
-  else $error("bnq_rst_drain twin: datapath reset or hold end within 256 cycles of the request");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_request && running && cycle < Drain |-> drain_dp_rst_n && drain_hold)
+  else $error("bnq_rst_drain twin: datapath reset within 256 cycles of the request");
 
   a_drain_reset :
   assert property (@(posedge clk) disable iff (!rst_n)
       in_request && (cycle == Drain || cycle == Drain + 9'd1) |-> !drain_dp_rst_n && drain_hold)
   else $error("bnq_rst_drain twin: datapath reset not held in cycles 256 and 257 of the request");
+
+  a_drain_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) in_request && cycle <= Drain + 9'd1 |-> drain_hold)
+  else $error("bnq_rst_drain twin: input released within 258 cycles of the request");
 
   a_reset_in_hold :
   assert property (@(posedge clk) disable iff (!rst_n) drain_dp_rst_n || drain_hold)
