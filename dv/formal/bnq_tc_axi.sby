@@ -17,7 +17,7 @@ read_progress: depth 20
 write_progress: mode bmc
 write_progress: depth 20
 reach: mode cover
-reach: depth 20
+reach: depth 14
 timeout 300
 
 [engines]

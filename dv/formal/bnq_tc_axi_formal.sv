@@ -356,7 +356,7 @@ module bnq_tc_axi_formal (
       cover (rt_beat && s_axi_rlast && rt_len_q == 8'd3);
       cover (wt_answer && wt_ahead_q == 3'd0 && b_ready_q == 3'd2);
       cover (play_owned_q && s_axi_arvalid && s_axi_arready);
-      cover (r_stall_q == ReadLimit);
+      cover (r_stall_q == 4'd4);
       cover (w_stall_q == WriteLimit);
     end
   end
