@@ -20,6 +20,9 @@ SIM_THREADS ?= --threads 1 --build-threads 1
 SIM_RUN = poppy sim --timescale 1ns/1ps $(SIM_THREADS) $(SIM_FLAGS) -f $(1) $(2) --top $(3) --seed $(4) \
 	$(if $(strip $(6)),--two-state=random:$(4) $(addprefix --two-state-module ,$(6))) $(5)
 
+# Netlists run without the cells' timing paths and checks, with zero delay.
+GATE_SIM_FLAGS = -nospecify
+
 # SYNTHESIS LINT
 # Macro models are read as trusted black boxes so that only their pins count.
 # $(call SYN_LINT,top,file list)
@@ -29,16 +32,19 @@ SYN_LINT = gatesyn lint --top $(1) --rules chip --no-latches \
 
 # SYNTHESIS
 # The standard cell libraries come first because the first Liberty file sets the time unit (ps).
-# $(call SYNTH,top,file list,sdc,netlist,stages folder)
+# $(call SYNTH,top,file list,sdc,netlist,stages folder[,parameters of the top as NAME=VALUE])
 SYNTH_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
-SYNTH = gatesyn --top $(1) \
+# The netlist is the same at any thread count.
+SYNTH_THREADS ?= 1
+SYNTH = gatesyn --top $(1) --threads $(SYNTH_THREADS) \
 	$(addprefix --lib ,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)) \
 	$(addprefix --dont-use ,$(SYNTH_DONT_USE)) \
-	--sdc $(3) --same-polarity --stages $(5) -o $(4) -f $(2)
+	--sdc $(3) --same-polarity --stages $(5) $(addprefix -G ,$(6)) -o $(4) -f $(2)
 
 # EQUIVALENCE
-# $(call EQ_REF,top,file list,reference)
-EQ_REF = gatesyn ref --top $(1) $(addprefix --lib ,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)) -o $(3) -f $(2)
+# $(call EQ_REF,top,file list,reference[,parameters of the top as NAME=VALUE])
+EQ_REF = gatesyn ref --top $(1) $(addprefix --lib ,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)) \
+	$(addprefix -G ,$(4)) -o $(3) -f $(2)
 
 # The job runs in its own folder with the reference, netlist and stages one folder below.
 # $(call EQ_JOB,top,folder) writes folder/job.yaml
@@ -63,11 +69,14 @@ endef
 EQCHECK = cd $(1) && eqcheck --config job.yaml
 
 # PLACE AND ROUTE
-# The flow runs on the router with the synthesized netlist in place of its own synthesis.
-# $(call PNR_RUN,config,netlist,target)
-PNR_RUN = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(1) \
+# The flow runs on the router with the synthesized netlist in place of its own synthesis. The caller
+# copies the netlist and SDC into the results folder as 1_2_yosys.v and 1_2_yosys.sdc, and -o keeps
+# make from building them again, which would otherwise rerun every stage on each call.
+# $(call PNR_RUN,config,netlist,target,results folder)
+PNR_CORES ?= 4
+PNR_RUN = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(1)) \
 	OPENROAD_EXE=$(shell command -v laypnr) SYNTH_NETLIST_FILES=$(abspath $(2)) \
-	NUM_CORES=$(NPROC) $(3)
+	NUM_CORES=$(PNR_CORES) -o $(abspath $(4))/1_2_yosys.v -o $(abspath $(4))/1_2_yosys.sdc $(3)
 
 # SYNTHESIS LOG
 # An SDC line that synthesis cannot apply is only a warning there, so the log is searched for it.
