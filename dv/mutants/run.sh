@@ -12,7 +12,8 @@ one() {
   IFS=$'\t' read -r _ file line kind old new test < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
   copy="$work/$id"
   rm -rf "$copy"; mkdir -p "$copy"
-  cp -r rtl dv tools Makefile "$copy/"
+  # The whole tree but the build folder, since the Makefile includes files from several folders.
+  find . -mindepth 1 -maxdepth 1 ! -name build ! -name .git -exec cp -r {} "$copy/" \;
   current=$(sed -n "${line}p" "$copy/$file" | sed 's/^[[:space:]]*//')
   if [ "$current" != "$old" ]; then
     # A line that only moved is found again by its text when that text is unique.
