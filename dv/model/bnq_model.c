@@ -34,6 +34,9 @@ static const uint32_t shadow_reset[SH_N] = {0x0,        0x01000081, 0x8000, 0x14
 #define SHAPE1_MASK 0x0F7FFFFFu
 #define TAP_MASK 0x0FFF0FFFu
 
+/* STATUS.DP_RESET falls no earlier than this many cycles after the write that set it */
+#define DP_REOPEN 259
+
 /* BEATS AND OUTPUTS */
 typedef struct {
   long long arrival;
@@ -86,6 +89,13 @@ typedef struct {
   long change_next, inflight, dp_change;
   long long busy_end;
   int inflight_old_bank;
+
+  /* rate shown on mode_rate: the old one until rate_from, then that of cur */
+  int rate_before;
+  long long rate_from;
+
+  /* datapath reset and its drain */
+  long long dp_set, dp_fall;
 
   /* input buffer */
   int has_cut, has_wait;
@@ -351,6 +361,8 @@ static void beat_decide(model_t *m, beat_t *b, long long cycle, int last) {
   b->sstart = start;
   if (!b->landing && b->sof && m->pending && !m->inflight && m->accept_cycle < cycle && (start || st->seg_beats >= MIN_SEG_BEATS)) {
     m->inflight_old_bank = m->cur->mlp_en ? m->cur->mlp_bank : -1;
+    m->rate_before = m->cur->rate;
+    m->rate_from = cycle + 1;
     m->cur = m->pending;
     m->pending = 0;
     m->epoch ^= 1;
@@ -388,6 +400,9 @@ static void model_reset(model_t *m) {
   m->dp_change = 0;
   m->busy_end = -1;
   m->inflight_old_bank = -1;
+  m->rate_before = m->cur->rate;
+  m->rate_from = 0;
+  m->dp_set = m->dp_fall = LLONG_MIN;
   m->has_cut = m->has_wait = 0;
   memset(&m->st, 0, sizeof(m->st));
   m->st.next_rstart = 1;
@@ -434,6 +449,8 @@ void bnq_model_rst(void *h, long long cycle) {
 /* DATAPATH RESET */
 static void dp_reset_begin(model_t *m, long long cycle) {
   bnq_eng *e = &m->eng;
+  m->dp_set = cycle;
+  m->dp_fall = LLONG_MAX;
   m->has_wait = 0;
   for (long i = m->beat_head; i < m->beat_count; i++)
     if (m->beats[i].arrival + LATENCY >= cycle + 1) m->beats[i].lost = 1;
@@ -454,6 +471,7 @@ static void dp_reset_begin(model_t *m, long long cycle) {
 }
 
 static void dp_reset_end(model_t *m, long long cycle) {
+  m->dp_fall = m->dp_set + DP_REOPEN > cycle + 2 ? m->dp_set + DP_REOPEN : cycle + 2;
   if (m->cur->mlp_en) {
     m->inflight = ++m->change_next;
     m->dp_change = m->inflight;
@@ -607,7 +625,7 @@ int bnq_model_apb_read(void *h, long long cycle, int addr_in, int *data) {
   } else if (addr == REG_STATUS) {
     v = (uint32_t)busy_at(m, cycle) | (m->pending ? 2u : 0) | ((uint32_t)m->epoch << 2) |
         (e->mlp_loaded ? 8u : 0) | (e->mlp_loaded && e->mlp_bank ? 16u : 0) | (e->dd_mode ? 32u : 0) |
-        ((m->ctrl & 2) ? 64u : 0);
+        (cycle < m->dp_fall ? 64u : 0);
   } else if (addr == REG_ERR) {
     v = m->err;
   } else if (addr == REG_IRQ_EN) {
@@ -713,6 +731,12 @@ int bnq_model_busy(void *h, long long cycle) {
   advance(m);
   set_time(m, cycle);
   return busy_at(m, cycle);
+}
+
+/* MODE.RATE of the epoch in force, as mode_rate shows it in the given cycle. */
+int bnq_model_mode_rate(void *h, long long cycle) {
+  model_t *m = h;
+  return cycle >= m->rate_from ? m->cur->rate : m->rate_before;
 }
 
 /* Bits of the last read whose value is certain at its cycle. */

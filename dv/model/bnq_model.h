@@ -29,6 +29,7 @@ int bnq_model_out(void *h, svBitVecVal *tdata, int *tuser, int *tlast, long long
 void bnq_model_flush(void *h);
 int bnq_model_busy(void *h, long long cycle);
 int bnq_model_read_mask(void *h);
+int bnq_model_mode_rate(void *h, long long cycle);
 
 /* UNIT REFERENCES */
 int bnq_ref_mimo_symbol(const int *taps, int ntaps, const int *regr, int *y);
