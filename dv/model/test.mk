@@ -1,4 +1,4 @@
-UNIT_TESTS += model_selftest model_stream model_monitor
+UNIT_TESTS += model_selftest model_stream model_monitor model_regs
 
 # The reference model sources, for every testbench that links the model.
 BNQ_MODEL_C := dv/model/bnq_model.c dv/model/bnq_model_arith.c dv/model/bnq_model_front.c \
@@ -35,3 +35,7 @@ model_stream:
 
 model_monitor:
 	$(call model_c_test,$@,dv/model/test/bnq_model_mon_test.c)
+
+# Write masks and reset values of the registers, typed in from the register tables.
+model_regs:
+	$(call model_c_test,$@,dv/model/test/bnq_model_regs_test.c)
