@@ -43,6 +43,10 @@ module bnq_tb;
     input chandle h,
     input longint cycle
   );
+  import "DPI-C" function int bnq_model_mode_rate(
+    input chandle h,
+    input longint cycle
+  );
 
   // SOURCE
   import "DPI-C" function chandle bnq_tb_source_new(
@@ -63,11 +67,13 @@ module bnq_tb;
   localparam int SourceChannel = 0;
   localparam int SourceFullScale = 1;
   localparam int SourceUniform = 2;
+  localparam int SourceLevels = 3;
 
   localparam int GapModeRate = 0;  // exactly the mode rate
   localparam int GapRandom = 1;  // between the mode rate and the minimum source rate
   localparam int GapSlow = 2;  // fixed idle cycles, below the minimum
   localparam int GapFast = 3;  // one beat per clock whatever the mode
+  localparam int GapMinimum = 4;  // the minimum source rate, see min_rate_gap
 
   localparam int WatchdogCycles = 20000;
   localparam int ApbTimeout = 4000;
@@ -97,6 +103,7 @@ module bnq_tb;
   logic pready;
   logic pslverr;
   logic irq;
+  logic [1:0] mode_rate;
 
   bnq_top u_dut (
       .clk          (clk),
@@ -118,7 +125,8 @@ module bnq_tb;
       .prdata       (prdata),
       .pready       (pready),
       .pslverr      (pslverr),
-      .irq          (irq)
+      .irq          (irq),
+      .mode_rate    (mode_rate)
   );
 
   // TEST STATE
@@ -132,6 +140,7 @@ module bnq_tb;
   int compared;
   int corrected;  // compared beats without NOCORR
   int late_seen;
+  int max_reports = MaxReports;
   bit allow_late;
   bit rst_seen;
 
@@ -150,7 +159,7 @@ module bnq_tb;
 
   task automatic fail(input string message);
     errors++;
-    if (reports < MaxReports) $display("ERROR cycle %0d: %s", cycle, message);
+    if (reports < max_reports) $display("ERROR cycle %0d: %s", cycle, message);
     reports++;
   endtask
 
@@ -187,6 +196,21 @@ module bnq_tb;
   // DATAPATH RESET, as written by the last CTRL write
   bit dp_reset_on;
   longint dp_reset_set;
+
+  // MODE RATE, one report for each run of cycles that differ from the model
+  int rate_checked;
+  bit rate_differs;
+
+  task automatic check_mode_rate(input int want);
+    rate_checked++;
+    if (mode_rate !== 2'(want)) begin
+      if (!rate_differs)
+        fail($sformatf("mode_rate %b, expected %0d", mode_rate, want));
+      rate_differs = 1'b1;
+    end else begin
+      rate_differs = 1'b0;
+    end
+  endtask
 
   task automatic compare_outputs();
     bit [159:0] data;
@@ -282,6 +306,7 @@ module bnq_tb;
         dp_reset_on = 1'b0;
         if (s_axis_tready !== 1'b0) fail("s_axis_tready not low in reset");
         if (m_axis_tvalid !== 1'b0) fail("m_axis_tvalid not low in reset");
+        check_mode_rate(BNQ_RATE_4);
       end else begin
         rst_seen = 1'b0;
         if ($isunknown({s_axis_tready, m_axis_tvalid, pready, irq}))
@@ -352,7 +377,10 @@ module bnq_tb;
           counted_out++;
           last_activity = cycle;
         end
-        if (model != null) compare_outputs();
+        if (model != null) begin
+          compare_outputs();
+          check_mode_rate(bnq_model_mode_rate(model, cycle));
+        end
       end
 
       // WATCHDOG
@@ -424,6 +452,8 @@ module bnq_tb;
   int gap_kind;
   int slow_gap;
   int src_mode;  // rate code the source follows
+  int gap_index;
+  bit gap_below;  // one more idle cycle after every sixteenth beat
   bit switch_armed;
   int switch_mode;
   longint switch_after;
@@ -439,6 +469,12 @@ module bnq_tb;
     return mode == BNQ_RATE_1 ? 3 : mode == BNQ_RATE_2 ? 1 : 0;
   endfunction
 
+  // Idle cycles before beat n of a source at exactly the minimum rate: one beat
+  // in four clocks, or five beats in 24 clocks in mode 1.
+  function automatic int min_rate_gap(input int mode, input int n);
+    return mode == BNQ_RATE_1 && n % 5 != 4 ? 4 : 3;
+  endfunction
+
   function automatic int choose_gap();
     int gap;
     int limit;
@@ -447,6 +483,10 @@ module bnq_tb;
       GapModeRate: gap = low;
       GapSlow: gap = slow_gap;
       GapFast: gap = 0;
+      GapMinimum: begin
+        gap = min_rate_gap(src_mode, gap_index) + int'(gap_below && gap_index % 16 == 15);
+        gap_index++;
+      end
       default: begin
         // keep every 64 beats within the minimum source rate, with a margin
         gap   = $urandom_range(low, src_mode == BNQ_RATE_1 ? 4 : 3);
@@ -852,6 +892,7 @@ module bnq_tb;
     end
     $display("%s: %0d beats in, %0d out, %0d compared, %0d corrected, %0d late, %0d errors",
              test_name, beats_in, beats_out, compared, corrected, late_seen, errors);
+    $display("mode_rate compared in %0d cycles", rate_checked);
     if (compared < min_compared)
       fail($sformatf("only %0d beats compared, the test needs %0d", compared, min_compared));
     if (errors != 0) begin
@@ -916,6 +957,7 @@ module bnq_tb;
     model = bnq_model_new();
     rst_seen = 1'b1;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "e2e_m4";
+    void'($value$plusargs("MAX_REPORTS=%d", max_reports));
     new_source(SourceChannel, BNQ_FMT_QPSK, 64);
     repeat (4) step();
     rst_n = 1'b1;
@@ -932,5 +974,6 @@ module bnq_tb;
   `include "bnq_tb_tests_counter.svh"
   `include "bnq_tb_tests_corner.svh"
   `include "bnq_tb_tests.svh"
+  `include "bnq_tb_tests_timing.svh"
 
 endmodule

@@ -8,6 +8,7 @@
 #define SOURCE_CHANNEL 0
 #define SOURCE_FULL_SCALE 1
 #define SOURCE_UNIFORM 2
+#define SOURCE_LEVELS 3
 
 typedef struct {
   uint64_t state;
@@ -138,6 +139,12 @@ void bnq_tb_source_beat(void *handle, uint32_t *tdata) {
       for (int c = 0; c < 4; c++) byte[c] = (next_random(s) >> 40) & 1 ? 127 : -128;
     } else if (s->kind == SOURCE_UNIFORM) {
       for (int c = 0; c < 4; c++) byte[c] = (int)((next_random(s) >> 40) & 0xFF) - 128;
+    } else if (s->kind == SOURCE_LEVELS) {
+      /* constellation points without noise, held for both samples of a symbol */
+      if ((k & 1) == 0)
+        for (int p = 0; p < 2; p++) draw_symbol(s, p);
+      for (int p = 0; p < 2; p++)
+        for (int c = 0; c < 2; c++) byte[2 * p + c] = clamp8(s->amplitude * s->next[p][c]);
     } else {
       /* symbol instant on even samples, the mean of two symbols between them */
       double x[2][2];

@@ -1,0 +1,211 @@
+// DATAPATH RESET STATUS AND THE MINIMUM SOURCE RATE
+
+// APB timing with no idle cycles: cycles from the start of an access to the
+// cycle in which it completes
+int write_lead;
+int read_lead;
+
+task automatic measure_apb_leads();
+  int value;
+  longint start;
+  apb_idle_max = 0;
+  start = cycle;
+  apb_write(BNQ_REG_IRQ_EN, 0);
+  write_lead = int'(apb_cycle - start);
+  start = cycle;
+  apb_read(BNQ_REG_ID, -1, value);
+  read_lead = int'(apb_cycle - start);
+  $display("APB write completes %0d cycles after it starts, a read %0d", write_lead, read_lead);
+endtask
+
+// STATUS.DP_RESET AND S_AXIS_TREADY EXPECTED FROM THE RESET RULES
+longint dp_watch_set;  // cycle of the write that set DP_RESET
+longint dp_watch_fall;  // max(t + 259, c + 2), or never before the clearing write
+bit dp_watch_on;
+bit dp_watch_enable;
+int dp_watch_cycles;
+bit dp_watch_differs;
+
+function automatic bit dp_status_expected(input longint at);
+  return at > dp_watch_set && at < dp_watch_fall;
+endfunction
+
+always @(negedge clk)
+  if (cycle > 0 && rst_n === 1'b1 && dp_watch_on) begin
+    bit want;
+    want = dp_watch_enable && !dp_status_expected(cycle);
+    dp_watch_cycles++;
+    if (s_axis_tready !== want) begin
+      if (!dp_watch_differs)
+        fail($sformatf(
+             "s_axis_tready %b, expected %0d (DP_RESET set in cycle %0d, input open from %0d)",
+             s_axis_tready,
+             want,
+             dp_watch_set,
+             dp_watch_fall
+             ));
+      dp_watch_differs = 1'b1;
+    end else begin
+      dp_watch_differs = 1'b0;
+    end
+  end
+
+// Reads STATUS so that the read completes in the target cycle and checks
+// DP_RESET against the rule (the monitor also checks it against the model).
+task automatic dp_status_read_at(input longint target);
+  int value;
+  bit want;
+  while (cycle + read_lead < target) step();
+  if (cycle + read_lead != target) fail($sformatf("STATUS read aimed at cycle %0d too late", target));
+  apb_read(BNQ_REG_STATUS, 1 << BNQ_STATUS_DP_RESET, value);
+  want = dp_status_expected(apb_cycle);
+  if (value[BNQ_STATUS_DP_RESET] != want)
+    fail($sformatf(
+         "STATUS.DP_RESET %0d in cycle %0d, expected %0d (set in %0d, falls in %0d)",
+         value[BNQ_STATUS_DP_RESET],
+         apb_cycle,
+         want,
+         dp_watch_set,
+         dp_watch_fall
+         ));
+endtask
+
+task automatic ctrl_write_at(input longint target, input int data);
+  while (cycle + write_lead < target) step();
+  if (cycle + write_lead != target) fail($sformatf("CTRL write aimed at cycle %0d too late", target));
+  apb_write(BNQ_REG_CTRL, data);
+  if (apb_cycle != target)
+    fail($sformatf("CTRL write completed in cycle %0d, aimed at %0d", apb_cycle, target));
+endtask
+
+// One datapath reset: the clearing write follows the setting write by
+// delay cycles, and the polling is aligned so that one read completes in
+// the cycle before the fall (phase -1) or in the cycle of the fall (phase 0).
+// A read cannot complete in the two cycles after the clearing write, so a
+// fall there is seen exactly only on s_axis_tready, which is checked in every
+// cycle while ENABLE is set.
+task automatic dp_status_case(input bit enabled, input int delay, input int phase, input bit traffic);
+  int ctrl_on = int'(enabled) << BNQ_CTRL_ENABLE;
+  int spacing = read_lead + 1;
+  longint first;
+  longint offset;
+  int value;
+  $display("cycle %0d: ENABLE %0d, clearing write %0d cycles after the setting write, %s, phase %0d",
+           cycle, enabled, delay, traffic ? "traffic" : "no traffic", phase);
+  apb_read(BNQ_REG_STATUS, 1 << BNQ_STATUS_DP_RESET, value);
+  if (value[BNQ_STATUS_DP_RESET]) fail("STATUS.DP_RESET set before the datapath reset");
+
+  // setting write, then the first read that can follow it
+  dp_watch_set = cycle + write_lead;
+  dp_watch_fall = 64'h7FFF_FFFF_FFFF_FFFF;
+  dp_watch_enable = enabled;
+  ctrl_write_at(dp_watch_set, ctrl_on | (1 << BNQ_CTRL_DP_RESET));
+  dp_watch_on = 1'b1;
+  dp_status_read_at(cycle + read_lead);
+  if (delay > 60) dp_status_read_at(dp_watch_set + delay / 2);
+
+  // clearing write, then polling back to back across the fall
+  first_accept = -1;
+  ctrl_write_at(dp_watch_set + delay, ctrl_on);
+  dp_watch_fall = dp_watch_set + 259 > apb_cycle + 2 ? dp_watch_set + 259 : apb_cycle + 2;
+  first = cycle + read_lead;
+  offset = (dp_watch_fall + phase - first) % spacing;
+  if (offset < 0) offset += spacing;
+  for (longint at = first + offset; at < dp_watch_fall + 2 * spacing; at += spacing)
+    dp_status_read_at(at);
+  repeat (4) step();
+  dp_watch_on = 1'b0;
+  if (traffic && enabled && first_accept != dp_watch_fall)
+    fail($sformatf("held beat taken in cycle %0d, expected %0d", first_accept, dp_watch_fall));
+endtask
+
+// The clearing write at several distances from the end of the drain, with
+// and without ENABLE and traffic. Each case runs once with a read in the
+// cycle before the fall and once with a read in the cycle of the fall.
+task automatic test_dp_status();
+  settings_t s = default_settings(BNQ_RATE_4, 7);
+  int delays[6] = '{10, 200, 256, 257, 258, 300};
+  int idle_max = apb_idle_max;
+  measure_apb_leads();
+  apb_idle_max = idle_max;
+  start_engine(s);
+  apb_idle_max = 0;
+  foreach (delays[i])
+    for (int phase = -1; phase <= 0; phase++) begin
+      dp_status_case(1'b1, delays[i], phase, 1'b0);
+      repeat (20) step();
+    end
+  for (int phase = -1; phase <= 0; phase++) begin
+    dp_status_case(1'b0, 20, phase, 1'b0);
+    dp_status_case(1'b0, 280, phase, 1'b0);
+  end
+  apb_write(BNQ_REG_CTRL, 1 << BNQ_CTRL_ENABLE);
+
+  // a beat waiting at the input is taken in the cycle of the fall
+  apb_idle_max = idle_max;
+  fork
+    stream_frames(0);
+    begin
+      for (int phase = -1; phase <= 0; phase++) begin
+        wait_frames(1);
+        wait_mid_frame();
+        apb_idle_max = 0;
+        dp_status_case(1'b1, 6, phase, 1'b1);
+        apb_idle_max = idle_max;
+        wait_frames(1);
+        wait_mid_frame();
+        apb_idle_max = 0;
+        dp_status_case(1'b1, 270, phase, 1'b1);
+        apb_idle_max = idle_max;
+      end
+      wait_frames(1);
+      stream_stop = 1'b1;
+    end
+  join
+  check_quiescent();
+  $display("s_axis_tready checked in %0d cycles", dp_watch_cycles);
+  finish_test(200);
+endtask
+
+// MINIMUM SOURCE RATE
+// The largest look-ahead of every unit: a 64-symbol BPS window, 15 taps and
+// a 9-symbol MLP window. Six frames arrive at exactly the minimum rate, where
+// every beat must leave at L, then six frames with one more idle cycle after
+// every sixteenth beat, whose late beats must match CNT_LATE and ERR.LATE.
+task automatic test_min_rate(input int mode);
+  settings_t s = with_bps(default_settings(mode, 15), 2, 7);
+  int late_at_minimum;
+  load_bank(1, make_shape0(9, 1, 4, 4, 4), small_shape1(0), 8, 64, 1'b0, 1'b0);
+  s.outp = outp_value(2, 1'b1, 1);
+  start_engine(s);
+  gap_kind = GapMinimum;
+  frame_len = 64;
+
+  gap_index = 0;
+  gap_below = 1'b0;
+  stream_frames(6);
+  check_quiescent();
+  late_at_minimum = late_seen;
+  $display("at the minimum rate: %0d beats compared, %0d late", compared, late_seen);
+
+  allow_late = 1'b1;
+  gap_index = 0;
+  gap_below = 1'b1;
+  stream_frames(6);
+  check_quiescent();
+  $display("just below the minimum rate: %0d beats compared, %0d late", compared - 384,
+           late_seen - late_at_minimum);
+  if (corrected == 0) fail("no output beat carried an MLP correction");
+  finish_test(768);
+endtask
+
+task automatic run_timing_test(output bit found);
+  found = 1;
+  case (test_name)
+    "dp_status": test_dp_status();
+    "min_rate_m4": test_min_rate(BNQ_RATE_4);
+    "min_rate_m2": test_min_rate(BNQ_RATE_2);
+    "min_rate_m1": test_min_rate(BNQ_RATE_1);
+    default: found = 0;
+  endcase
+endtask

@@ -1,0 +1,15 @@
+TOP_TESTS += tb_dp_status tb_min_rate_m4 tb_min_rate_m2 tb_min_rate_m1
+
+# STATUS.DP_RESET THROUGH THE DRAIN
+tb_dp_status:
+	$(call sim_test,$@,$(TB_F),$(TB_C),bnq_tb,301,+TEST=dp_status,)
+
+# MINIMUM SOURCE RATE OF EACH MODE
+tb_min_rate_m4:
+	$(call sim_test,$@,$(TB_F),$(TB_C),bnq_tb,311,+TEST=min_rate_m4,)
+
+tb_min_rate_m2:
+	$(call sim_test,$@,$(TB_F),$(TB_C),bnq_tb,312,+TEST=min_rate_m2,)
+
+tb_min_rate_m1:
+	$(call sim_test,$@,$(TB_F),$(TB_C),bnq_tb,313,+TEST=min_rate_m1,)
