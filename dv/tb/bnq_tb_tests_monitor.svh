@@ -350,11 +350,98 @@ task automatic test_mon_snapshot();
   finish_test(2000);
 endtask
 
+// MODE 1, LONG BLOCKS AND THE LIMITS OF THE ESTIMATE
+// Reads a monitor result once the engine is idle, when the model knows it.
+task automatic mon_read_settled(input int addr, output int value);
+  mon_read(addr, value);
+  if (mon_mask != 32'hFFFF_FFFF)
+    fail($sformatf("monitor read of 0x%h uncertain in the model after the outputs drained", addr));
+endtask
+
+// Blocks of 4096 and 8192 symbols from the channel, then an output exactly
+// on the decision levels (E = 0), then a full-scale input far beyond the
+// decision range (EVM clamped). The SNR clamps cannot be driven: with legal
+// settings and E > 0, R stays between about -3600 and 9316, which keeps the
+// SNR between about -10800 and 28057.
+task automatic test_mon_mode1();
+  settings_t s = mon_settings(BNQ_FMT_QPSK, BNQ_RATE_1);
+  int value;
+
+  apb_write(BNQ_REG_MON_CTRL, 2);
+  start_engine(s);
+  fork
+    stream_frames(0);
+    begin
+      mon_wait_blocks(2, 1000);
+      apb_write(BNQ_REG_MON_CTRL, 3);
+      mon_wait_blocks(1, 1000);
+      stream_stop = 1'b1;
+    end
+  join
+  settle();
+  mon_read_all();
+
+  // noiseless QPSK at +-64 with a gain of 2, no adaptation, no frequency
+  // loop and 16 test phases, so every output component is +-128 = 2^u
+  new_source(SourceLevels, BNQ_FMT_QPSK, 64);
+  s = default_settings(BNQ_RATE_1, 3);
+  s.agc = 0 | (8 << 4) | (512 << 16);
+  s.eq = 3 | (0 << 4) | (20 << 16) | (20 << 24);
+  s.cpr = 0 | (3 << 4) | (7 << 8) | (0 << 12) | (0 << 16) | (16 << 20) | (31 << 25);
+  s.outp = outp_value(0, 1'b0, 0);
+  write_taps_center();
+  write_settings(s);
+  commit(1'b1, 0);
+  apb_write(BNQ_REG_MON_CTRL, 0);
+  fork
+    stream_frames(0);
+    begin
+      mon_wait_blocks(2, 400);
+      stream_stop = 1'b1;
+    end
+  join
+  settle();
+  mon_read_settled(BNQ_REG_MON_X, value);
+  if (value != 32'h0000_7FFF) fail($sformatf("MON_X 0x%h with every symbol on its level", value));
+  mon_read_settled(BNQ_REG_MON_Y, value);
+  if (value != 32'h0000_7FFF) fail($sformatf("MON_Y 0x%h with every symbol on its level", value));
+
+  // full-scale input at a gain of 16 and the smallest slicing unit (u = 2)
+  new_source(SourceFullScale, BNQ_FMT_QPSK, 127);
+  s.agc = 0 | (8 << 4) | (4096 << 16);
+  s.cpr = (s.cpr & ~32'hF00) | (5 << 8);
+  s.outp = outp_value(3, 1'b0, 0);
+  write_settings(s);
+  commit(1'b1, 0);
+  apb_write(BNQ_REG_MON_CTRL, 0);
+  fork
+    stream_frames(0);
+    begin
+      mon_wait_blocks(2, 400);
+      stream_stop = 1'b1;
+    end
+  join
+  settle();
+  mon_read_settled(BNQ_REG_MON_X, value);
+  if (value[31:16] != 16'hFFFF || !value[15])
+    fail($sformatf("MON_X 0x%h, expected EVM 0xFFFF and a negative SNR", value));
+  mon_read_settled(BNQ_REG_MON_Y, value);
+  if (value[31:16] != 16'hFFFF || !value[15])
+    fail($sformatf("MON_Y 0x%h, expected EVM 0xFFFF and a negative SNR", value));
+  mon_read_all();
+
+  $display("monitor: %0d blocks seen, %0d reads compared, %0d in an uncertain window", mon_blocks,
+           mon_compared, mon_unsure);
+  if (mon_blocks < 7) fail($sformatf("only %0d monitor blocks seen", mon_blocks));
+  finish_test(4000);
+endtask
+
 task automatic run_monitor_test(output bit found);
   found = 1;
   case (test_name)
     "mon_estimates": test_mon_estimates();
     "mon_snapshot": test_mon_snapshot();
+    "mon_mode1": test_mon_mode1();
     default: found = 0;
   endcase
 endtask
