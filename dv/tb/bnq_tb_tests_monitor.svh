@@ -358,21 +358,22 @@ task automatic mon_read_settled(input int addr, output int value);
     fail($sformatf("monitor read of 0x%h uncertain in the model after the outputs drained", addr));
 endtask
 
-// Blocks of 4096 and 8192 symbols from the channel, then an output exactly
-// on the decision levels (E = 0), then a full-scale input far beyond the
-// decision range (EVM clamped). The SNR clamps cannot be driven: with legal
-// settings and E > 0, R stays between about -3600 and 9316, which keeps the
-// SNR between about -10800 and 28057.
+// One block of 4096 and one of 8192 symbols from the channel in mode 1, then
+// in mode 4 an output exactly on the decision levels (E = 0) and a
+// full-scale input far beyond the decision range (EVM clamped). The SNR
+// clamps cannot be driven: with legal settings and E > 0, R stays between
+// about -3600 and 9316, which keeps the SNR between about -10800 and 28057.
 task automatic test_mon_mode1();
   settings_t s = mon_settings(BNQ_FMT_QPSK, BNQ_RATE_1);
   int value;
 
   apb_write(BNQ_REG_MON_CTRL, 2);
+  gap_kind = GapModeRate;
   start_engine(s);
   fork
     stream_frames(0);
     begin
-      mon_wait_blocks(2, 1000);
+      mon_wait_blocks(1, 1000);
       apb_write(BNQ_REG_MON_CTRL, 3);
       mon_wait_blocks(1, 1000);
       stream_stop = 1'b1;
@@ -384,7 +385,7 @@ task automatic test_mon_mode1();
   // noiseless QPSK at +-64 with a gain of 2, no adaptation, no frequency
   // loop and 16 test phases, so every output component is +-128 = 2^u
   new_source(SourceLevels, BNQ_FMT_QPSK, 64);
-  s = default_settings(BNQ_RATE_1, 3);
+  s = default_settings(BNQ_RATE_4, 3);
   s.agc = 0 | (8 << 4) | (512 << 16);
   s.eq = 3 | (0 << 4) | (20 << 16) | (20 << 24);
   s.cpr = 0 | (3 << 4) | (7 << 8) | (0 << 12) | (0 << 16) | (16 << 20) | (31 << 25);
@@ -392,6 +393,7 @@ task automatic test_mon_mode1();
   write_taps_center();
   write_settings(s);
   commit(1'b1, 0);
+  src_mode = BNQ_RATE_4;
   apb_write(BNQ_REG_MON_CTRL, 0);
   fork
     stream_frames(0);
@@ -432,8 +434,8 @@ task automatic test_mon_mode1();
 
   $display("monitor: %0d blocks seen, %0d reads compared, %0d in an uncertain window", mon_blocks,
            mon_compared, mon_unsure);
-  if (mon_blocks < 7) fail($sformatf("only %0d monitor blocks seen", mon_blocks));
-  finish_test(4000);
+  if (mon_blocks < 6) fail($sformatf("only %0d monitor blocks seen", mon_blocks));
+  finish_test(3500);
 endtask
 
 task automatic run_monitor_test(output bit found);

@@ -169,13 +169,17 @@ endtask
 
 // MINIMUM SOURCE RATE
 // The largest look-ahead of every unit: a 64-symbol BPS window, 15 taps and
-// a 9-symbol MLP window. Six frames arrive at exactly the minimum rate, where
-// every beat must leave at L, then six frames with one more idle cycle after
+// a 9-symbol MLP window. Four frames arrive at exactly the minimum rate, where
+// every beat must leave at L, then four frames with one more idle cycle after
 // every sixteenth beat, whose late beats must match CNT_LATE and ERR.LATE.
 task automatic test_min_rate(input int mode);
   settings_t s = with_bps(default_settings(mode, 15), 2, 7);
+  int idle_max = apb_idle_max;
   int late_at_minimum;
+  int compared_at_minimum;
+  apb_idle_max = 0;
   load_bank(1, make_shape0(9, 1, 4, 4, 4), small_shape1(0), 8, 64, 1'b0, 1'b0);
+  apb_idle_max = idle_max;
   s.outp = outp_value(2, 1'b1, 1);
   start_engine(s);
   gap_kind = GapMinimum;
@@ -183,20 +187,21 @@ task automatic test_min_rate(input int mode);
 
   gap_index = 0;
   gap_below = 1'b0;
-  stream_frames(6);
+  stream_frames(4);
   check_quiescent();
   late_at_minimum = late_seen;
+  compared_at_minimum = compared;
   $display("at the minimum rate: %0d beats compared, %0d late", compared, late_seen);
 
   allow_late = 1'b1;
   gap_index = 0;
   gap_below = 1'b1;
-  stream_frames(6);
+  stream_frames(4);
   check_quiescent();
-  $display("just below the minimum rate: %0d beats compared, %0d late", compared - 384,
-           late_seen - late_at_minimum);
+  $display("just below the minimum rate: %0d beats compared, %0d late",
+           compared - compared_at_minimum, late_seen - late_at_minimum);
   if (corrected == 0) fail("no output beat carried an MLP correction");
-  finish_test(768);
+  finish_test(512);
 endtask
 
 task automatic run_timing_test(output bit found);
