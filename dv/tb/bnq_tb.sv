@@ -74,6 +74,7 @@ module bnq_tb;
   localparam int GapSlow = 2;  // fixed idle cycles, below the minimum
   localparam int GapFast = 3;  // one beat per clock whatever the mode
   localparam int GapMinimum = 4;  // the minimum source rate, see min_rate_gap
+  localparam int GapBurst = 5;  // bursts of 32 beats at the mode rate, the minimum over 64 beats
 
   localparam int WatchdogCycles = 20000;
   localparam int ApbTimeout = 4000;
@@ -454,6 +455,7 @@ module bnq_tb;
   int src_mode;  // rate code the source follows
   int gap_index;
   bit gap_below;  // one more idle cycle after every sixteenth beat
+  int burst_gap;
   bit switch_armed;
   int switch_mode;
   longint switch_after;
@@ -485,6 +487,10 @@ module bnq_tb;
       GapFast: gap = 0;
       GapMinimum: begin
         gap = min_rate_gap(src_mode, gap_index) + int'(gap_below && gap_index % 16 == 15);
+        gap_index++;
+      end
+      GapBurst: begin
+        gap = gap_index % 32 == 0 ? burst_gap : low;
         gap_index++;
       end
       default: begin

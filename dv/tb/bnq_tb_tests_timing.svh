@@ -204,6 +204,30 @@ task automatic test_min_rate(input int mode);
   finish_test(512);
 endtask
 
+// Bursts of 32 beats at the mode rate with a gap between them that keeps
+// every 64 consecutive beats within 256 clocks (two gaps of 97 clocks and 61
+// of one), so the source keeps the minimum rate of mode 4 over every window
+// of 64 beats. Every beat must leave at L.
+task automatic test_min_rate_burst();
+  settings_t s = with_bps(default_settings(BNQ_RATE_4, 15), 2, 7);
+  int idle_max = apb_idle_max;
+  apb_idle_max = 0;
+  load_bank(1, make_shape0(9, 1, 4, 4, 4), small_shape1(0), 8, 64, 1'b0, 1'b0);
+  apb_idle_max = idle_max;
+  s.outp = outp_value(2, 1'b1, 1);
+  start_engine(s);
+  gap_kind = GapBurst;
+  burst_gap = 96;
+  gap_index = 1;
+  frame_len = 64;
+  allow_late = 1'b1;
+  stream_frames(4);
+  check_quiescent();
+  $display("bursts at the minimum rate: %0d beats compared, %0d late", compared, late_seen);
+  if (late_seen != 0) fail($sformatf("%0d beats late from a source at the minimum rate", late_seen));
+  finish_test(256);
+endtask
+
 task automatic run_timing_test(output bit found);
   found = 1;
   case (test_name)
@@ -211,6 +235,7 @@ task automatic run_timing_test(output bit found);
     "min_rate_m4": test_min_rate(BNQ_RATE_4);
     "min_rate_m2": test_min_rate(BNQ_RATE_2);
     "min_rate_m1": test_min_rate(BNQ_RATE_1);
+    "min_rate_burst": test_min_rate_burst();
     default: found = 0;
   endcase
 endtask

@@ -1,4 +1,4 @@
-TOP_TESTS += tb_dp_status tb_min_rate_m4 tb_min_rate_m2 tb_min_rate_m1
+TOP_TESTS += tb_dp_status tb_min_rate_m4 tb_min_rate_m2 tb_min_rate_m1 tb_min_rate_burst
 
 # STATUS.DP_RESET THROUGH THE DRAIN
 tb_dp_status:
@@ -13,3 +13,6 @@ tb_min_rate_m2:
 
 tb_min_rate_m1:
 	$(call sim_test,$@,$(TB_F),$(TB_C),bnq_tb,313,+TEST=min_rate_m1,)
+
+tb_min_rate_burst:
+	$(call sim_test,$@,$(TB_F),$(TB_C),bnq_tb,314,+TEST=min_rate_burst,)
