@@ -190,6 +190,9 @@ module bnq_tb;
   longint apb_cycle;
   bit apb_check;
   int apb_mask;
+  bit read_sampled;  // the model has answered the read in progress
+  int read_expected;
+  int read_expected_err;
 
   int missing_reported = -1;
   longint extra_reported = -1;
@@ -305,6 +308,7 @@ module bnq_tb;
         end
         rst_seen = 1'b1;
         dp_reset_on = 1'b0;
+        read_sampled = 1'b0;
         if (s_axis_tready !== 1'b0) fail("s_axis_tready not low in reset");
         if (m_axis_tvalid !== 1'b0) fail("m_axis_tvalid not low in reset");
         check_mode_rate(BNQ_RATE_4);
@@ -312,6 +316,13 @@ module bnq_tb;
         rst_seen = 1'b0;
         if ($isunknown({s_axis_tready, m_axis_tvalid, pready, irq}))
           fail("unknown value on a control output");
+
+        // A read returns the value the register holds in the first cycle of its
+        // access phase, so the model answers it before the events of that cycle.
+        if (psel && penable && !pwrite && !read_sampled) begin
+          read_expected_err = bnq_model_apb_read(model, cycle, int'(paddr), read_expected);
+          read_sampled = 1'b1;
+        end
 
         // INPUT BEAT
         if (s_axis_tvalid && s_axis_tready) begin
@@ -340,7 +351,9 @@ module bnq_tb;
               counted_out = 0;
             end
           end else begin
-            expected_err = bnq_model_apb_read(model, cycle, int'(paddr), expected);
+            expected = read_expected;
+            expected_err = read_expected_err;
+            read_sampled = 1'b0;
           end
           if (pslverr !== expected_err[0])
             fail($sformatf(

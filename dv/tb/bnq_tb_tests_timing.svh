@@ -50,20 +50,21 @@ always @(negedge clk)
     end
   end
 
-// Reads STATUS so that the read completes in the target cycle and checks
-// DP_RESET against the rule (the monitor also checks it against the model).
+// Reads STATUS so that it samples the register in the target cycle, the
+// first cycle of its access phase, and checks DP_RESET against the rule (the
+// monitor also checks it against the model).
 task automatic dp_status_read_at(input longint target);
   int value;
   bit want;
-  while (cycle + read_lead < target) step();
-  if (cycle + read_lead != target) fail($sformatf("STATUS read aimed at cycle %0d too late", target));
+  while (cycle + 1 < target) step();
+  if (cycle + 1 != target) fail($sformatf("STATUS read aimed at cycle %0d too late", target));
   apb_read(BNQ_REG_STATUS, 1 << BNQ_STATUS_DP_RESET, value);
-  want = dp_status_expected(apb_cycle);
+  want = dp_status_expected(target);
   if (value[BNQ_STATUS_DP_RESET] != want)
     fail($sformatf(
          "STATUS.DP_RESET %0d in cycle %0d, expected %0d (set in %0d, falls in %0d)",
          value[BNQ_STATUS_DP_RESET],
-         apb_cycle,
+         target,
          want,
          dp_watch_set,
          dp_watch_fall
@@ -79,11 +80,11 @@ task automatic ctrl_write_at(input longint target, input int data);
 endtask
 
 // One datapath reset: the clearing write follows the setting write by
-// delay cycles, and the polling is aligned so that one read completes in
-// the cycle before the fall (phase -1) or in the cycle of the fall (phase 0).
-// A read cannot complete in the two cycles after the clearing write, so a
-// fall there is seen exactly only on s_axis_tready, which is checked in every
-// cycle while ENABLE is set.
+// delay cycles, and the polling is aligned so that one read samples STATUS
+// in the cycle before the fall (phase -1) or in the cycle of the fall
+// (phase 0). No read samples the cycle after the clearing write, so a fall
+// in c+2 is seen from its own cycle on, and exactly on s_axis_tready, which
+// is checked in every cycle while ENABLE is set.
 task automatic dp_status_case(input bit enabled, input int delay, input int phase, input bit traffic);
   int ctrl_on = int'(enabled) << BNQ_CTRL_ENABLE;
   int spacing = read_lead + 1;
@@ -101,14 +102,14 @@ task automatic dp_status_case(input bit enabled, input int delay, input int phas
   dp_watch_enable = enabled;
   ctrl_write_at(dp_watch_set, ctrl_on | (1 << BNQ_CTRL_DP_RESET));
   dp_watch_on = 1'b1;
-  dp_status_read_at(cycle + read_lead);
+  dp_status_read_at(cycle + 1);
   if (delay > 60) dp_status_read_at(dp_watch_set + delay / 2);
 
   // clearing write, then polling back to back across the fall
   first_accept = -1;
   ctrl_write_at(dp_watch_set + delay, ctrl_on);
   dp_watch_fall = dp_watch_set + 259 > apb_cycle + 2 ? dp_watch_set + 259 : apb_cycle + 2;
-  first = cycle + read_lead;
+  first = cycle + 1;
   offset = (dp_watch_fall + phase - first) % spacing;
   if (offset < 0) offset += spacing;
   for (longint at = first + offset; at < dp_watch_fall + 2 * spacing; at += spacing)

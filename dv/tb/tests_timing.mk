@@ -1,8 +1,8 @@
 TOP_TESTS += tb_dp_status tb_min_rate_m4 tb_min_rate_m2 tb_min_rate_m1 tb_min_rate_burst
 
-# STATUS.DP_RESET does not yet show the drain. Beats at the end of a burst wait for their look-ahead
-# beyond L, although the source keeps the minimum rate over every window of 64 beats.
-KNOWN_FAIL += tb_dp_status tb_min_rate_burst
+# Beats at the end of a burst wait for their look-ahead beyond L, although the source keeps the
+# minimum rate over every window of 64 beats.
+KNOWN_FAIL += tb_min_rate_burst
 
 # STATUS.DP_RESET THROUGH THE DRAIN
 tb_dp_status:
