@@ -38,6 +38,7 @@ module bnq_out (
   localparam OUT_ADDR_W = 7;
   localparam OUT_PTR_W = OUT_ADDR_W + 1;
   localparam OUT_WORD_W = BNQ_M_TDATA_W + BNQ_M_TUSER_W + 4;
+  localparam OUT_TICK_W = BNQ_TIME_W - 2;  // age tick every 2^14 cycles
 
   // TUSER AND RELEASE WORD FIELDS
   localparam OUT_USER_SOF = 0;
@@ -343,11 +344,34 @@ module bnq_out (
 
   assign out_time = out_time_q;
 
+  // STAMP AGE
+  // An entry that has seen two ticks has been queued for at least 2^14 cycles and leaves as late at once,
+  // because its wait can have wrapped while the source paused. With fewer ticks its wait is exact.
+  reg [OUT_DEPTH-1:0] out_aged_once_q;
+  reg [OUT_DEPTH-1:0] out_aged_twice_q;
+  wire out_tick = out_time_q[OUT_TICK_W-1:0] == {OUT_TICK_W{1'b0}};
+  wire [OUT_DEPTH-1:0] out_stamp_entry = {{(OUT_DEPTH - 1) {1'b0}}, in_stamp_valid} <<
+      out_stamp_write_ptr_q[OUT_ADDR_W-1:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_aged_once_q  <= {OUT_DEPTH{1'b0}};
+      out_aged_twice_q <= {OUT_DEPTH{1'b0}};
+    end else if (out_tick) begin
+      out_aged_once_q  <= ~out_stamp_entry;
+      out_aged_twice_q <= out_aged_once_q & ~out_stamp_entry;
+    end else begin
+      out_aged_once_q  <= out_aged_once_q & ~out_stamp_entry;
+      out_aged_twice_q <= out_aged_twice_q & ~out_stamp_entry;
+    end
+  end
+
   // RELEASE TIME
   wire [BNQ_TIME_W-1:0] out_head_due = out_due_q[out_stamp_read_ptr_q[OUT_ADDR_W-1:0]];
   wire [BNQ_TIME_W-1:0] out_wait = out_time_q - out_head_due;
-  wire out_reached = !out_wait[BNQ_TIME_W-1];
-  wire out_behind = out_reached && (out_wait != {BNQ_TIME_W{1'b0}});
+  wire out_overdue = out_aged_twice_q[out_stamp_read_ptr_q[OUT_ADDR_W-1:0]];
+  wire out_reached = out_overdue || !out_wait[BNQ_TIME_W-1];
+  wire out_behind = out_overdue || (out_reached && (out_wait != {BNQ_TIME_W{1'b0}}));
   wire out_stamped = out_stamp_write_ptr_q != out_stamp_read_ptr_q;
 
   assign out_release = out_head_valid_q && out_stamped && out_reached;
