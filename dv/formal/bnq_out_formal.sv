@@ -18,6 +18,8 @@ module bnq_out_formal (
     input logic [  7:0] out_stamp_write_ptr_q,
     input logic [  7:0] out_stamp_read_ptr_q,
     input logic [ 15:0] out_head_due,
+    input logic [127:0] out_aged_once_q,
+    input logic [127:0] out_aged_twice_q,
     input logic         out_head_valid_q,
     input logic         out_valid_q,
     input logic         out_data_s1,
@@ -33,6 +35,7 @@ module bnq_out_formal (
   localparam logic [15:0] StampAge = 16'd7;  // arrival to the cutter, at most
   localparam logic [7:0] Beats = 8'd128;  // beats from stamp to output, fewer than
   localparam logic [2:0] ReadyAge = 3'd2;  // cycles from the one after the last slot to the release
+  localparam logic [15:0] TickPeriod = 16'h4000;  // cycles between age ticks of the stamp queue
 
   // RESET AT THE START
   logic live_q = 1'b0;
@@ -165,6 +168,9 @@ module bnq_out_formal (
   logic tr_complete_q;
   logic [2:0] tr_age_q;  // cycles since the one after its last slot, saturating
   logic tr_released_q;
+  logic [15:0] tr_time_q;  // out_time in the cycle of its stamp
+  logic [1:0] tr_ticks_q;  // age ticks since its stamp, saturating
+  logic tr_overdue_q;  // released after two ticks
 
   wire tr_first = tr_q && first_slot && firsts_q == tr_number_q;
   wire tr_last = tr_q && last_slot && (tr_first || (tr_started_q && !tr_complete_q));
@@ -172,6 +178,11 @@ module bnq_out_formal (
   wire tr_release = tr_head && out_release;
   wire tr_leave = tr_q && tr_released_q && m_axis_tvalid;
   wire [15:0] tr_wait = out_time - tr_stamp_q;
+  wire [15:0] tr_elapsed = out_time - tr_time_q;
+  wire [15:0] tr_phase = {2'b00, 14'(out_time - 16'd1)};  // cycles since the last tick before this one
+  wire tick = out_time[13:0] == 14'd0;
+  wire tr_aged_once = out_aged_once_q[tr_number_q[6:0]];
+  wire tr_aged_twice = out_aged_twice_q[tr_number_q[6:0]];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -182,6 +193,9 @@ module bnq_out_formal (
       tr_complete_q <= 1'b0;
       tr_age_q      <= 3'd0;
       tr_released_q <= 1'b0;
+      tr_time_q     <= 16'd0;
+      tr_ticks_q    <= 2'd0;
+      tr_overdue_q  <= 1'b0;
     end else if (!tr_q) begin
       if (in_stamp_valid && pick) begin
         tr_q          <= 1'b1;
@@ -191,12 +205,19 @@ module bnq_out_formal (
         tr_complete_q <= 1'b0;
         tr_age_q      <= 3'd0;
         tr_released_q <= 1'b0;
+        tr_time_q     <= out_time;
+        tr_ticks_q    <= 2'd0;
+        tr_overdue_q  <= 1'b0;
       end
     end else begin
       if (tr_first) tr_started_q <= 1'b1;
       if (tr_last) tr_complete_q <= 1'b1;
       if (tr_complete_q && tr_age_q != 3'd7) tr_age_q <= tr_age_q + 3'd1;
-      if (tr_release) tr_released_q <= 1'b1;
+      if (tick && tr_ticks_q != 2'd2) tr_ticks_q <= tr_ticks_q + 2'd1;
+      if (tr_release) begin
+        tr_released_q <= 1'b1;
+        tr_overdue_q  <= tr_ticks_q == 2'd2;
+      end
       if (tr_released_q) tr_q <= 1'b0;
     end
   end
@@ -243,6 +264,18 @@ module bnq_out_formal (
         if (tr_complete_q && tr_age_q != 3'd0) assert (8'(tr_number_q - released) < 8'(out_write_ptr_q - released));
       end
       if (tr_q && tr_released_q) assert (out_valid_q && tr_number_q == released - 8'd1);
+
+      // Age of the tracked beat: its ticks against the cycles since its stamp, and its entry's age bits.
+      // With at most one tick its 16-bit wait is exact. Two ticks come at least 2^14 + 2 cycles after
+      // the stamp, by the bounds for one tick, so such a beat is past its release time.
+      if (tr_q) begin
+        assert (16'(tr_time_q - tr_stamp_q) <= StampAge && tr_ticks_q != 2'd3);
+        if (tr_ticks_q == 2'd0) assert (tr_elapsed >= 16'd1 && tr_elapsed <= tr_phase + 16'd1);
+        if (tr_ticks_q == 2'd1)
+          assert (tr_elapsed >= tr_phase + 16'd2 && tr_elapsed <= tr_phase + TickPeriod + 16'd1);
+      end
+      if (tr_q && !tr_released_q)
+        assert (tr_aged_once == (tr_ticks_q != 2'd0) && tr_aged_twice == (tr_ticks_q == 2'd2));
     end
   end
 
@@ -266,13 +299,14 @@ module bnq_out_formal (
 `endif
 `ifdef OUT_TIME
       // Never before its release time, and late exactly when after it.
-      if (tr_leave) assert (tr_wait >= Latency && out_late == (tr_wait != Latency));
+      if (tr_leave && tr_overdue_q) assert (out_late);
+      if (tr_leave && !tr_overdue_q) assert (tr_wait >= Latency && out_late == (tr_wait != Latency));
 `endif
 `ifdef OUT_DUE
       // Released at its time if complete three cycles before and the beats ahead have left, else as soon
-      // as that holds. Only lateness below 2^15 cycles is covered, because the stamps wrap.
-      if (tr_head && tr_complete_q && tr_age_q >= ReadyAge && tr_wait >= Latency - 16'd1 &&
-          16'(tr_wait - Latency + 16'd1) < 16'h8000)
+      // as that holds, however long the wait.
+      if (tr_head && tr_complete_q && tr_age_q >= ReadyAge &&
+          (tr_ticks_q == 2'd2 || tr_wait >= Latency - 16'd1))
         assert (out_release);
 `endif
 `ifdef OUT_HOLD

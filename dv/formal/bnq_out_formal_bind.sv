@@ -18,6 +18,8 @@ bind bnq_out bnq_out_formal u_formal (
     .out_stamp_write_ptr_q(out_stamp_write_ptr_q),
     .out_stamp_read_ptr_q(out_stamp_read_ptr_q),
     .out_head_due   (out_head_due),
+    .out_aged_once_q(out_aged_once_q),
+    .out_aged_twice_q(out_aged_twice_q),
     .out_head_valid_q(out_head_valid_q),
     .out_valid_q    (out_valid_q),
     .out_data_s1    (out_data_s1),

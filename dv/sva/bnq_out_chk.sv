@@ -105,34 +105,38 @@ module bnq_out_chk (
   else $error("bnq_out: a data slot outside any beat");
 
   // RELEASE TIME
-  // Stamps are queued here on their own so that every release is held against its own arrival.
-  logic [15:0] chk_stamps[$];
-  logic [15:0] chk_wait;
+  // Stamps are queued here on their own so that every release is held against its own arrival. The
+  // arrival is kept as a full cycle count, so a beat held across a long pause is still measured exactly.
+  longint chk_cycle;
+  longint chk_arrivals[$];
+  longint chk_wait;
   logic chk_stamp_known;
 
   always_comb begin
-    chk_stamp_known = chk_stamps.size() != 0;
-    chk_wait = chk_stamp_known ? out_time - chk_stamps[0] : 16'd0;
+    chk_stamp_known = chk_arrivals.size() != 0;
+    chk_wait = chk_stamp_known ? chk_cycle - chk_arrivals[0] : 0;
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      chk_stamps.delete();
+      chk_cycle = 0;
+      chk_arrivals.delete();
     end else begin
       if (m_axis_tvalid) begin
         if (!chk_stamp_known) begin
           $error("bnq_out: beat released with no stamp outstanding");
         end else begin
-          if (out_late ? (chk_wait <= 16'(Latency) || chk_wait[15]) : (chk_wait != 16'(Latency))) begin
+          if (out_late ? chk_wait <= Latency : chk_wait != Latency) begin
             $error("bnq_out: beat released %0d cycles after arrival, late flag %0b", chk_wait,
                    out_late);
           end
-          void'(chk_stamps.pop_front());
+          void'(chk_arrivals.pop_front());
         end
       end
       if (in_stamp_valid) begin
-        chk_stamps.push_back(in_stamp);
+        chk_arrivals.push_back(chk_cycle - longint'(16'(out_time - in_stamp)));
       end
+      chk_cycle = chk_cycle + 1;
     end
   end
 
