@@ -51,6 +51,8 @@ typedef struct {
   uint32_t tdata[5];
   int tuser, tlast;
   long long release;
+  long last_slot, need; /* its last slot, and the slot whose entry makes it ready */
+  int ready;
 } out_t;
 
 typedef struct {
@@ -102,6 +104,8 @@ typedef struct {
   long out_head, out_count, out_cap;
 
   long long now;
+  long long ready_at;              /* cutter entry of the last beat */
+  long entered_slots, closed_slots; /* slots entered, and slots of closed segments */
 } model_t;
 
 /* SETTINGS */
@@ -186,6 +190,29 @@ static int bank_locked(model_t *m, int b, long long cycle) {
 }
 
 /* OUTPUT BEATS */
+/* Look-ahead of the datapath in slots after the last slot of a beat: the MIMO and MLP windows in the
+   latency table (1 + 1 in mode 4, 3 + 4 in mode 1, and 1 + 1 taken for mode 2, which the table does not
+   give) and N/(2S) for BPS. */
+static long look_ahead(const bnq_cfg *c) {
+  long windows = c->rate == 2 ? 7 : 2;
+  return windows + (8L * (c->bps_n + 1)) / (2 * c->S);
+}
+
+/* A beat is ready once the slot it waits for has entered or its segment is closed. A beat not ready
+   before its release cycle is late and leaves once ready. */
+static void mark_ready(model_t *m, int all) {
+  for (long i = m->out_head; i < m->out_head + m->out_count; i++) {
+    out_t *o = &m->outs[i];
+    if (o->ready) continue;
+    if (!all && o->need >= m->entered_slots && o->last_slot >= m->closed_slots) break;
+    o->ready = 1;
+    if (m->ready_at >= o->release) {
+      m->cnt_late++;
+      m->err |= 1u << ERR_LATE;
+    }
+  }
+}
+
 static void out_push(model_t *m, const out_t *o) {
   if (m->out_head + m->out_count == m->out_cap) {
     if (m->out_head > 0) {
@@ -230,8 +257,11 @@ static void emit_beat(model_t *m, beat_t *b) {
   o.tuser = (b->sof ? 1 : 0) | (sat ? 2 : 0) | (slip ? 4 : 0) | (nocorr ? 8 : 0);
   o.tlast = b->honoured;
   o.release = b->arrival + LATENCY;
+  o.last_slot = b->first_slot + b->nslots - 1;
+  o.need = o.last_slot + look_ahead(c);
   if (!b->lost) {
     out_push(m, &o);
+    mark_ready(m, 0);
     bnq_mon_beat(&m->mon, o.release, o.tdata, c, b->landing || b->rstart);
     if (m->rel_head + m->rel_count == m->rel_cap) {
       memmove(m->rel, m->rel + m->rel_head, sizeof(long long) * (size_t)m->rel_count);
@@ -277,6 +307,7 @@ static void beat_enter(model_t *m, beat_t *b, long long entry) {
   bnq_mon_enter(&m->mon, b->arrival, e->base + e->count);
 
   if (b->new_seg || m->st.force_seg) {
+    m->closed_slots = e->base + e->count;
     bnq_eng_new_seg(e);
     m->st.force_seg = 0;
   }
@@ -306,7 +337,11 @@ static void beat_enter(model_t *m, beat_t *b, long long entry) {
     }
     bnq_agc_slot(e, s, raw);
   }
-  if (b->honoured) bnq_eng_close_seg(e);
+  m->entered_slots = e->base + e->count;
+  if (b->honoured) {
+    bnq_eng_close_seg(e);
+    m->closed_slots = m->entered_slots;
+  }
   if (b->rstart) m->dp_change = 0;
   if (b->short_tlast) {
     m->cnt_short++;
@@ -318,7 +353,9 @@ static void beat_enter(model_t *m, beat_t *b, long long entry) {
     m->beats = realloc(m->beats, sizeof(beat_t) * (size_t)m->beat_cap);
   }
   m->beats[m->beat_count++] = *b;
+  m->ready_at = entry;
   advance(m);
+  mark_ready(m, 0);
 }
 
 static long long wait_entry(model_t *m) {
@@ -444,6 +481,7 @@ static void dp_reset_begin(model_t *m, long long cycle) {
 
   bnq_eng_close_seg(e);
   advance(m);
+  mark_ready(m, 1);
   while (m->rel_count > 0 && m->rel[m->rel_head + m->rel_count - 1] >= cycle + 1) m->rel_count--;
   m->beat_head = m->beat_count = 0;
   bnq_eng_reset(e);
@@ -684,7 +722,7 @@ void bnq_model_beat(void *h, long long cycle, const svBitVecVal *tdata, int sof,
 int bnq_model_out(void *h, svBitVecVal *tdata, int *tuser, int *tlast, long long *release_cycle) {
   model_t *m = h;
   advance(m);
-  if (m->out_count == 0) return 0;
+  if (m->out_count == 0 || !m->outs[m->out_head].ready) return 0;
   out_t *o = &m->outs[m->out_head];
   memcpy(tdata, o->tdata, sizeof(o->tdata));
   *tuser = o->tuser;
@@ -705,6 +743,7 @@ void bnq_model_flush(void *h) {
   bnq_eng_close_seg(&m->eng);
   m->st.force_seg = 1;
   advance(m);
+  mark_ready(m, 1);
 }
 
 int bnq_model_busy(void *h, long long cycle) {

@@ -69,7 +69,6 @@ module bnq_tb;
   localparam int GapSlow = 2;  // fixed idle cycles, below the minimum
   localparam int GapFast = 3;  // one beat per clock whatever the mode
 
-  localparam int WatchdogCycles = 20000;
   localparam int ApbTimeout = 4000;
   localparam int MaxReports = 20;
 
@@ -134,6 +133,7 @@ module bnq_tb;
   int late_seen;
   bit allow_late;
   bit rst_seen;
+  int watchdog_cycles = 20000;
 
   initial begin
     clk = 1'b0;
@@ -171,6 +171,7 @@ module bnq_tb;
   int ref_user[$];
   int ref_last[$];
   longint ref_cycle[$];
+  longint ref_ready[$];  // cycle in which the model gave the beat out
 
   // APB COMPLETION, handed from the monitor to the driver
   bit apb_done;
@@ -203,6 +204,7 @@ module bnq_tb;
       ref_user.push_back(user);
       ref_last.push_back(last);
       ref_cycle.push_back(release_cycle);
+      ref_ready.push_back(cycle);
     end
     while (dut_data.size() > 0 && ref_data.size() > 0) begin
       bit [159:0] got = dut_data.pop_front();
@@ -213,6 +215,7 @@ module bnq_tb;
       int want_user = ref_user.pop_front();
       int want_last = ref_last.pop_front();
       longint want_cycle = ref_cycle.pop_front();
+      void'(ref_ready.pop_front());
       compared++;
       if (!got_user[3]) corrected++;
       if (got !== want || got_user != want_user || got_last != want_last)
@@ -244,7 +247,8 @@ module bnq_tb;
                ));
       end
     end
-    if (ref_data.size() > 0 && cycle > ref_cycle[0] + (allow_late ? 4000 : 0) &&
+    if (ref_data.size() > 0 && cycle > (allow_late && ref_ready[0] > ref_cycle[0] ?
+        ref_ready[0] + 4000 : ref_cycle[0] + (allow_late ? 4000 : 0)) &&
         missing_reported != compared) begin
       fail($sformatf("output beat %0d due in cycle %0d never left", compared, ref_cycle[0]));
       missing_reported = compared;
@@ -264,6 +268,7 @@ module bnq_tb;
       void'(ref_user.pop_back());
       void'(ref_last.pop_back());
       void'(ref_cycle.pop_back());
+      void'(ref_ready.pop_back());
     end
   endtask
 
@@ -356,8 +361,8 @@ module bnq_tb;
       end
 
       // WATCHDOG
-      if (cycle - last_activity > WatchdogCycles) begin
-        fail($sformatf("watchdog: nothing happened for %0d cycles", WatchdogCycles));
+      if (cycle - last_activity > watchdog_cycles) begin
+        fail($sformatf("watchdog: nothing happened for %0d cycles", watchdog_cycles));
         finish_test(0);
       end
     end
@@ -931,6 +936,7 @@ module bnq_tb;
   `include "bnq_tb_tests_monitor.svh"
   `include "bnq_tb_tests_counter.svh"
   `include "bnq_tb_tests_corner.svh"
+  `include "bnq_tb_tests_pause.svh"
   `include "bnq_tb_tests.svh"
 
 endmodule

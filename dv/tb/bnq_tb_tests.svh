@@ -592,6 +592,7 @@ task automatic run_test();
       run_monitor_test(found);
       if (!found) run_counter_test(found);
       if (!found) run_corner_test(found);
+      if (!found) run_pause_test(found);
       if (!found) begin
         fail({"unknown test ", test_name});
         finish_test(0);
