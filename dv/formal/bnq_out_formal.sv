@@ -66,8 +66,6 @@ module bnq_out_formal (
   logic [1:0] rate0_q;
   logic [1:0] rate1_q;
   logic [3:0] since_q;  // cycles since the reset, saturating
-  logic [15:0] last_stamp_q;
-  logic stamped_q;
   logic [7:0] stamps_q;
   logic [7:0] firsts_q;
   logic [7:0] lasts_q;
@@ -93,8 +91,6 @@ module bnq_out_formal (
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       since_q      <= 4'd0;
-      last_stamp_q <= 16'd0;
-      stamped_q    <= 1'b0;
       stamps_q     <= 8'd0;
       firsts_q     <= 8'd0;
       lasts_q      <= 8'd0;
@@ -109,10 +105,6 @@ module bnq_out_formal (
     end else begin
       if (drain_hold) held_q <= 1'b1;
       if (since_q != 4'hf) since_q <= since_q + 4'd1;
-      if (in_stamp_valid) begin
-        last_stamp_q <= in_stamp;
-        stamped_q    <= 1'b1;
-      end
       stamps_q <= stamps_q + 8'(in_stamp_valid);
       firsts_q <= firsts_q + 8'(first_slot);
       lasts_q  <= lasts_q + 8'(last_slot);
@@ -134,11 +126,12 @@ module bnq_out_formal (
 
   // ENVIRONMENT
   // The datapath reset: rst_n falls only while drain_hold is high, and drain_hold falls only in the cycle
-  // in which rst_n rises. Stamps come from bnq_in, the arrival time of beats that entered the cutter, in
-  // arrival order and never in a hold cycle. Slots come from bnq_mlp, a beat's data slots one after another
-  // in its epoch, the first with BEAT, and only for a beat already stamped. The set of a parity holds its
-  // rate while a beat of that parity is open. The engine holds fewer than 128 beats from stamp to output,
-  // as L = 128 at one beat per clock gives.
+  // in which rst_n rises. Stamps come from bnq_in, the arrival time of beats that entered the cutter, and
+  // never in a hold cycle. Their order is left free, so a stamp after a pause of any length is covered.
+  // Slots come from bnq_mlp, a beat's data slots one after another in its epoch, the first with BEAT, and
+  // only for a beat already stamped. The set of a parity holds its rate while a beat of that parity is
+  // open. The engine holds fewer than 128 beats from stamp to output, as L = 128 at one beat per clock
+  // gives.
   always_comb begin
     if (!live_q) assume (!rst_n);
     assume (rst_n || drain_hold);
@@ -150,7 +143,6 @@ module bnq_out_formal (
       assume (!drain_hold);
       assume (stamp_age <= StampAge && stamp_age <= 16'(since_q));
       assume (8'(stamps_q - leaves_q) < Beats);
-      if (stamped_q) assume (16'(in_stamp - last_stamp_q - 16'd1) < 16'h8000);
     end
     if (first_slot) assume (!open_q && firsts_q != stamps_q);
     if (data_slot && !mlp_tag[TagBeat]) assume (open_q && slot_epoch == open_epoch_q);
