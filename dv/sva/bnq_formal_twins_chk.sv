@@ -430,8 +430,9 @@ module bnq_out_twin_chk (
   wire [2:0] first_count = beat_slots(slot_epoch ? rate1 : rate0);
 
   // BEATS IN FLIGHT
-  // Every beat by its number since the reset: stamp, cycle of its last slot and the word it was assembled into.
-  logic [15:0] stamp_of[256];
+  // Every beat by its number since the reset: arrival cycle, cycle of its last slot and the word it was
+  // assembled into. Waits are counted in whole cycles, because a pause can outlast the 16-bit stamp.
+  logic [31:0] arrive_of[256];
   logic [31:0] done_at[256];
   logic [168:0] word_of[256];
   logic [7:0] stamp_ptr_q;
@@ -441,7 +442,7 @@ module bnq_out_twin_chk (
   logic [7:0] leave_ptr_q;
   logic [31:0] cycle_q;
   logic [3:0] since_q;
-  logic [15:0] last_stamp_q;
+  logic [31:0] last_arrive_q;
   logic stamped_q;
   logic open_q;
   logic open_epoch_q;
@@ -454,7 +455,8 @@ module bnq_out_twin_chk (
   wire last_slot = data_slot && (mlp_tag[TagBeat] ? first_count == 3'd1 : left_q == 3'd1);
   wire [15:0] stamp_age = out_time - in_stamp;
   wire head_done = leave_ptr_q != done_ptr_q;
-  wire [15:0] head_wait = out_time - stamp_of[leave_ptr_q];
+  wire [31:0] arrive_cycle = cycle_q - 32'(stamp_age);
+  wire [31:0] head_wait = cycle_q - arrive_of[leave_ptr_q];
 
   always_ff @(posedge clk) begin
     hold_q  <= drain_hold;
@@ -472,7 +474,7 @@ module bnq_out_twin_chk (
       leave_ptr_q  <= 8'd0;
       cycle_q      <= 32'd0;
       since_q      <= 4'd0;
-      last_stamp_q <= 16'd0;
+      last_arrive_q <= 32'd0;
       stamped_q    <= 1'b0;
       open_q       <= 1'b0;
       open_epoch_q <= 1'b0;
@@ -481,9 +483,9 @@ module bnq_out_twin_chk (
       cycle_q <= cycle_q + 32'd1;
       if (since_q != 4'hf) since_q <= since_q + 4'd1;
       if (in_stamp_valid) begin
-        stamp_of[stamp_ptr_q] <= in_stamp;
+        arrive_of[stamp_ptr_q] <= arrive_cycle;
         stamp_ptr_q <= stamp_ptr_q + 8'd1;
-        last_stamp_q <= in_stamp;
+        last_arrive_q <= arrive_cycle;
         stamped_q <= 1'b1;
       end
       if (first_slot) start_ptr_q <= start_ptr_q + 8'd1;
@@ -523,7 +525,7 @@ module bnq_out_twin_chk (
 
   a_stamp_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      in_stamp_valid && stamped_q |-> 16'(in_stamp - last_stamp_q - 16'd1) < 16'h8000)
+      in_stamp_valid && stamped_q |-> arrive_cycle > last_arrive_q)
   else $error("bnq_out twin: stamps out of arrival order");
 
   a_in_flight :
@@ -564,12 +566,12 @@ module bnq_out_twin_chk (
 
   a_time :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axis_tvalid |-> head_wait >= Latency && out_late == (head_wait != Latency))
+      m_axis_tvalid |-> head_wait >= 32'(Latency) && out_late == (head_wait != 32'(Latency)))
   else $error("bnq_out twin: beat left %0d cycles after arrival, late flag %0b", head_wait, out_late);
 
   a_due :
   assert property (@(posedge clk) disable iff (!rst_n) head_done && !drain_hold &&
-      cycle_q - done_at[leave_ptr_q] >= 32'(ReadyDelay) && head_wait >= Latency && head_wait < 16'h8000
+      cycle_q - done_at[leave_ptr_q] >= 32'(ReadyDelay) && head_wait >= 32'(Latency)
       |-> m_axis_tvalid)
   else $error("bnq_out twin: complete beat held past its release time");
 
