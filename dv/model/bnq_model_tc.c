@@ -1,3 +1,4 @@
+#include <limits.h>
 #include <stdarg.h>
 #include <stdio.h>
 #include <stdlib.h>
@@ -15,6 +16,8 @@ enum { MEM_PLAY, MEM_CAPT, REGION_REGS, REGION_NONE };
 enum { R_CTRL, R_LEN, R_SKIP, R_STATUS, R_ERR_X, R_ERR_Y, R_COUNT, R_CAPT, R_SLICE, R_N };
 enum { RESP_OKAY = 0, RESP_SLVERR = 2, RESP_DECERR = 3, RESP_OKAY_OR_SLVERR = 4 };
 
+#define CTRL_MASK 0xFF06u /* CAPTURE, COMPARE and LOOPS; RUN reads RUNNING */
+
 /* The specification fixes the beat schedule relative to the first played
    beat and the fall of RUNNING relative to the end or abort of a run, and
    otherwise leaves the pipeline of the test chip open. The model takes every
@@ -22,10 +25,12 @@ enum { RESP_OKAY = 0, RESP_SLVERR = 2, RESP_DECERR = 3, RESP_OKAY_OR_SLVERR = 4 
    add a register stage. */
 #define START_MAX 32  /* start write, or last beat of an earlier burst, to the first played beat */
 #define ABORT_TOL 4   /* abort write to the cycle the abort takes effect */
+#define WRITE_TOL 4   /* register write to the cycle a read sees it */
 #define EDGE_TOL 4    /* run start or end to a burst whose answer is then open */
 #define COUNT_LAG 8   /* output beat to the counters and the lock */
 #define RUN_TAIL 8    /* run end or abort to the fall of RUNNING */
 #define READ_AHEAD 6  /* read beats past their memory access: two-cycle read and four-entry R queue */
+#define READ_ISSUE 2  /* AR handshake to the first read beat of an idle read channel */
 
 #define MAX_BURSTS 64
 #define MAX_WBEATS 1024
@@ -34,7 +39,7 @@ enum { RESP_OKAY = 0, RESP_SLVERR = 2, RESP_DECERR = 3, RESP_OKAY_OR_SLVERR = 4 
 
 typedef struct {
   uint32_t ctrl, len, skip, slice;
-  int running, done, aborted, refused, full, rot[2], swap;
+  int running, done, aborted, refused, full, rate_change, rot[2], swap;
   uint64_t err[2], count, capt;
 } tc_regs;
 
@@ -42,6 +47,7 @@ typedef struct {
   long long cycle;
   tc_regs r;
   long alt; /* earliest entry whose compare and capture fields also stand */
+  int soft; /* made by a register write, which a read may not see yet */
 } tc_hist;
 
 typedef struct {
@@ -53,6 +59,7 @@ typedef struct {
 typedef struct {
   int used, write, id, addr, len, size, burst, region, resp, amb;
   int beats, worst_seen, busy;
+  int timed; /* accepted on an idle read channel, so its beats sample known cycles */
   long long accept, presented;
   int before_start; /* accepted before the run start, to the playback memory */
   int early;        /* the same, its last memory access not yet bounded */
@@ -80,8 +87,10 @@ typedef struct {
 typedef struct {
   int active;
   long long start, t0, end, abort_at;
-  int gap, len, loops, capture, compare, win, shift, fmt;
-  long total, played, taken;
+  long long abort_lo, abort_hi; /* range of the abort cycle, one cycle once it is known */
+  int rate, gap, len, loops, capture, compare, win, shift, fmt;
+  long total, played, taken, dropped;
+  int rate_change;
   long long mem_free, early_free;
   int wait_bursts, early_bursts;
   long long fall, fall_open; /* RUNNING falls in a cycle from fall to fall_open, -1 before */
@@ -104,6 +113,17 @@ typedef struct {
   long abort_alt;             /* first entry of the open range after an abort, -1 for none */
   tc_run run;
   uint32_t eng_ctrl;
+
+  /* MODE.RATE in force, as mode_rate shows it from cycle rate_since */
+  int rate, rate_prev, pending_rate;
+  long long rate_since;
+  long long dp_set, ready_from; /* datapath reset written, first cycle s_axis_tready can be high */
+  int write_soft;
+
+  long long rready_low; /* last cycle with rready low */
+  long long rate_fail;  /* last cycle with a wrong mode_rate */
+  long long sampled;    /* cycle sampled by the last register beat checked, -1 for a range */
+  long timed_beats;
 
   tc_burst bursts[MAX_BURSTS];
   tc_wbeat wq[MAX_WBEATS];
@@ -168,6 +188,7 @@ static void hist_push(tc_model *m, long long cycle) {
   long i = m->hist_base + m->hist_count;
   if (m->hist_count > 0 && hist_at(m, i - 1)->cycle == cycle && m->abort_alt < 0) {
     hist_at(m, i - 1)->r = m->r;
+    hist_at(m, i - 1)->soft |= m->write_soft;
     return;
   }
   if (m->hist_count == HIST_N) {
@@ -177,6 +198,7 @@ static void hist_push(tc_model *m, long long cycle) {
   tc_hist *e = hist_at(m, i);
   e->cycle = cycle;
   e->r = m->r;
+  e->soft = m->write_soft;
   e->alt = m->abort_alt >= 0 ? m->abort_alt : i;
   if (e->alt < m->hist_base) e->alt = m->hist_base;
   m->hist_count++;
@@ -192,7 +214,8 @@ static uint32_t reg_value(const tc_regs *a, const tc_regs *c, int n) {
     case R_SKIP: return a->skip;
     case R_STATUS:
       return (uint32_t)a->running | ((uint32_t)a->done << 1) | ((uint32_t)a->aborted << 2) |
-             ((uint32_t)a->refused << 3) | ((uint32_t)c->full << 4) | ((uint32_t)c->rot[0] << 8) |
+             ((uint32_t)a->refused << 3) | ((uint32_t)c->full << 4) | ((uint32_t)a->rate_change << 5) |
+             ((uint32_t)c->rot[0] << 8) |
              ((uint32_t)c->rot[1] << 10) | ((uint32_t)c->swap << 12);
     case R_ERR_X: return cnt32(c->err[0]);
     case R_ERR_Y: return cnt32(c->err[1]);
@@ -210,35 +233,49 @@ static uint32_t lag_mask(int n) {
   return 0;
 }
 
-/* A read shows the register as it was in some cycle from its AR to its R handshake. */
-static int reg_check(tc_model *m, int n, long long from, long long to, uint32_t got, uint32_t *want) {
+/* A read shows the register as it was in some cycle from lo to hi, one cycle
+   for a read on an idle channel. Counters and the lock may lag by COUNT_LAG
+   cycles, and a register write may not be seen for WRITE_TOL cycles. */
+static int reg_check(tc_model *m, int n, long long lo, long long hi, uint32_t got, uint32_t *want) {
   const tc_run *r = &m->run;
   uint32_t lag = lag_mask(n);
-  int found_exact = 0, found_lag = 0;
+  int found_exact = 0, found_lag = 0, have_want = 0;
+  long last = m->hist_base + m->hist_count - 1;
   *want = 0;
-  for (long i = m->hist_base + m->hist_count - 1; i >= m->hist_base; i--) {
+  for (long i = last; i >= m->hist_base; i--) {
     tc_hist *e = hist_at(m, i);
-    long long until = i + 1 < m->hist_base + m->hist_count ? hist_at(m, i + 1)->cycle - 1 : to;
-    if (until < from - COUNT_LAG) break;
-    if (e->cycle > to) continue;
+    long long until = i < last ? hist_at(m, i + 1)->cycle - 1 : hi;
+    if (until < lo - COUNT_LAG - WRITE_TOL) break;
+    if (e->cycle > hi) continue;
+    int in_range = until >= lo;
+    if (!in_range && i < last) {
+      const tc_hist *next = hist_at(m, i + 1);
+      in_range = next->soft && next->cycle > lo - WRITE_TOL && next->cycle <= hi;
+    }
+    int lagged = until >= lo - COUNT_LAG;
+    if (!in_range && !lagged) continue;
     for (long j = e->alt; j <= i; j++) {
       uint32_t v = reg_value(&e->r, &hist_at(m, j)->r, n);
-      if (e->cycle <= to && until >= from) {
-        if (j == i || e->alt != i) *want = v;
-        if (((v ^ got) & ~lag) == 0) found_exact = 1;
+      if (!in_range) {
         if (((v ^ got) & lag) == 0) found_lag = 1;
+        continue;
+      }
+      if (!have_want && j == i) {
+        *want = v;
+        have_want = 1;
+      }
+      if (((v ^ got) & ~lag) == 0) found_exact = 1;
+      if (((v ^ got) & lag) == 0) found_lag = 1;
 
-        /* an abort may take effect up to ABORT_TOL cycles after its write */
-        if (r->fall >= 0 && r->fall_open > r->fall && e->cycle < r->fall_open && until >= r->fall &&
-            from < r->fall_open && to >= r->fall && !e->r.running) {
-          tc_regs before = e->r;
-          before.running = 1;
-          before.aborted = 0;
-          uint32_t w = reg_value(&before, &hist_at(m, j)->r, n);
-          if (((w ^ got) & ~lag) == 0) found_exact = 1;
-        }
-      } else if (((v ^ got) & lag) == 0) {
-        found_lag = 1;
+      /* an abort whose cycle is not known yet may end the run up to fall_open */
+      if (r->fall >= 0 && r->fall_open > r->fall && e->cycle < r->fall_open && until >= r->fall &&
+          lo < r->fall_open && hi >= r->fall && !e->r.running) {
+        tc_regs before = e->r;
+        before.running = 1;
+        before.aborted = 0;
+        before.rate_change = 0;
+        uint32_t w = reg_value(&before, &hist_at(m, j)->r, n);
+        if (((w ^ got) & ~lag) == 0) found_exact = 1;
       }
     }
   }
@@ -246,21 +283,49 @@ static int reg_check(tc_model *m, int n, long long from, long long to, uint32_t 
 }
 
 /* ENGINE PASS-THROUGH */
-static int tready(tc_model *m) { return (m->eng_ctrl & 3u) == 1u; }
+#define ENG_COMMIT 0x008
+#define ENG_STATUS 0x00C
+#define ENG_MODE 0x020
+#define ENG_PENDING 2
+#define ENG_EPOCH 4
 
-static void run_abort(tc_model *m, long long cycle, const char *why);
+/* s_axis_tready in a cycle: ENABLE set, DP_RESET clear and its drain over */
+static int tready(tc_model *m, long long cycle) { return (m->eng_ctrl & 3u) == 1u && cycle >= m->ready_from; }
+
+static int eng_status(tc_model *m, long long cycle) {
+  int v = 0;
+  bnq_model_apb_read(m->eng, cycle, ENG_STATUS, &v);
+  return v;
+}
+
+/* mode_rate as the port shows it in a cycle */
+static int rate_at(const tc_model *m, long long cycle) { return cycle >= m->rate_since ? m->rate : m->rate_prev; }
+
+static void run_abort(tc_model *m, long long lo, long long hi);
 
 int bnq_tc_apb_write(void *h, long long cycle, int addr, int data) {
   tc_model *m = h;
+  int commit = (addr & 0xFFFC) == ENG_COMMIT && (data & 1);
+  int pending_before = commit ? eng_status(m, cycle) & ENG_PENDING : 0;
   int err = bnq_model_apb_write(m->eng, cycle, addr, data);
+  if (commit && !pending_before && (eng_status(m, cycle) & ENG_PENDING)) {
+    int mode = 0;
+    bnq_model_apb_read(m->eng, cycle, ENG_MODE, &mode);
+    m->pending_rate = mode & 3;
+  }
   if ((addr & 0xFFFC) == 0x004) {
     uint32_t old = m->eng_ctrl;
     m->eng_ctrl = (uint32_t)data & 3u;
     if ((m->eng_ctrl & 2u) && !(old & 2u)) {
       outq_drop_from(&m->tb_q, cycle + 1);
       outq_drop_from(&m->cap_q, cycle + 1);
+      m->dp_set = cycle;
+      m->ready_from = LLONG_MAX;
     }
-    if (!tready(m) && m->run.active) run_abort(m, cycle, "s_axis_tready fell");
+    if (!(m->eng_ctrl & 2u) && (old & 2u)) m->ready_from = m->dp_set + 259 > cycle + 2 ? m->dp_set + 259 : cycle + 2;
+
+    /* the first cycle with s_axis_tready low */
+    if (!tready(m, cycle + 1) && m->run.active) run_abort(m, cycle + 1, cycle + 1);
   }
   return err;
 }
@@ -278,6 +343,9 @@ void bnq_tc_rst(void *h, long long cycle) {
   if (cycle > m->now) m->now = cycle;
   bnq_model_rst(m->eng, cycle);
   m->eng_ctrl = 0;
+  m->ready_from = 0;
+  m->rate = m->rate_prev = 0;
+  m->rate_since = cycle;
   regs_reset(m);
   memset(&m->run, 0, sizeof(m->run));
   m->abort_alt = -1;
@@ -298,6 +366,9 @@ void *bnq_tc_new(void) {
   m->hist = calloc(HIST_N, sizeof(tc_hist));
   m->now = -1;
   m->abort_alt = -1;
+  m->rready_low = -1;
+  m->rate_fail = -2;
+  m->sampled = -1;
   regs_reset(m);
   hist_push(m, 0);
   return m;
@@ -324,10 +395,11 @@ static void run_start(tc_model *m, long long cycle, uint32_t ctrl) {
   r->start = cycle;
   r->t0 = -1;
   r->end = -1;
-  r->abort_at = -1;
+  r->abort_at = r->abort_lo = r->abort_hi = -1;
   r->capture = (ctrl >> 1) & 1;
   r->compare = (ctrl >> 2) & 1;
-  r->gap = rate_gap((ctrl >> 4) & 3);
+  r->rate = rate_at(m, cycle);
+  r->gap = rate_gap(r->rate);
   r->loops = (ctrl >> 8) & 0xFF;
   r->len = (int)m->r.len;
   r->total = (long)r->len * r->loops;
@@ -351,24 +423,41 @@ static void run_start(tc_model *m, long long cycle, uint32_t ctrl) {
     }
   }
   m->abort_alt = -1;
-  m->r.ctrl = ctrl & 0xFF36u;
+  m->r.ctrl = ctrl & CTRL_MASK;
   m->r.running = 1;
-  m->r.done = m->r.aborted = m->r.refused = m->r.full = 0;
+  m->r.done = m->r.aborted = m->r.refused = m->r.full = m->r.rate_change = 0;
   m->r.rot[0] = m->r.rot[1] = m->r.swap = 0;
   m->r.err[0] = m->r.err[1] = m->r.count = m->r.capt = 0;
   hist_push(m, cycle);
 }
 
-static void run_abort(tc_model *m, long long cycle, const char *why) {
+/* The abort takes effect in a cycle from lo to hi. Played beats narrow an
+   open range down as they are seen or missed. */
+static void run_abort(tc_model *m, long long lo, long long hi) {
   tc_run *r = &m->run;
-  (void)why;
   r->active = 0;
-  r->abort_at = cycle;
-  r->fall = cycle + RUN_TAIL;
-  r->fall_open = r->fall + ABORT_TOL;
+  r->abort_at = lo;
+  r->abort_lo = lo;
+  r->abort_hi = hi;
+  r->fall = lo + RUN_TAIL;
+  r->fall_open = hi + RUN_TAIL;
+  if (lo == hi) {
+    hist_push(m, m->now);
+    return;
+  }
   m->abort_alt = m->hist_base + m->hist_count;
-  hist_push(m, cycle);
+  hist_push(m, m->now);
   m->abort_alt = m->hist_base + m->hist_count - 1;
+}
+
+static void abort_narrow(tc_model *m, long long lo, long long hi) {
+  tc_run *r = &m->run;
+  if (lo > r->abort_lo) r->abort_lo = lo;
+  if (hi < r->abort_hi) r->abort_hi = hi;
+  if (r->abort_hi < r->abort_lo) r->abort_hi = r->abort_lo;
+  r->abort_at = r->abort_lo;
+  r->fall = r->abort_lo + RUN_TAIL;
+  r->fall_open = r->abort_hi + RUN_TAIL;
 }
 
 static void reg_write(tc_model *m, long long cycle, int n, uint32_t data, uint32_t bytes) {
@@ -376,19 +465,19 @@ static void reg_write(tc_model *m, long long cycle, int n, uint32_t data, uint32
   for (int j = 0; j < 4; j++)
     if (!((bytes >> j) & 1)) keep |= 0xFFu << (8 * j);
   if (n == R_CTRL) {
-    uint32_t value = ((m->r.ctrl & keep) | (data & ~keep)) & 0xFF36u;
+    uint32_t value = ((m->r.ctrl & keep) | (data & ~keep)) & CTRL_MASK;
     int run_written = bytes & 1;
     int run_bit = data & 1;
     if (m->r.running) {
-      if (run_written && !run_bit && m->run.active) run_abort(m, cycle, "RUN cleared");
+      if (run_written && !run_bit && m->run.active) run_abort(m, cycle + 1, cycle + ABORT_TOL);
       return;
     }
     if (run_written && run_bit) {
-      int len = (int)m->r.len, loops = (value >> 8) & 0xFF, rate = (value >> 4) & 3;
+      int len = (int)m->r.len, loops = (value >> 8) & 0xFF;
       int capture = (value >> 1) & 1, compare = (value >> 2) & 1;
       int shift = m->r.slice & 0xF, fmt = (m->r.slice >> 4) & 3;
       int slice_bad = compare && (shift < 1 || shift > 8 || fmt == 3);
-      if (len < 16 || len > 2048 || loops == 0 || rate == 3 || (capture && compare) || slice_bad || !tready(m)) {
+      if (len < 16 || len > 2048 || loops == 0 || (capture && compare) || slice_bad || !tready(m, cycle)) {
         m->r.ctrl = value;
         m->r.refused = 1;
         hist_push(m, cycle);
@@ -543,15 +632,18 @@ static long run_index(const tc_run *r, long long release) {
 
 static void take_output(tc_model *m, const tc_out *o) {
   tc_run *r = &m->run;
-  int open = r->active || (r->abort_at >= 0 && o->release < r->abort_at + ABORT_TOL);
+  int open = r->active || (r->abort_lo >= 0 && o->release < r->abort_hi);
   if (!open || r->end >= 0) return;
   long k = run_index(r, o->release);
   if (k < 0) return;
-  if (k != r->taken) {
-    tc_fail(m, "output of played beat %ld came before that of beat %ld", k, r->taken);
-    r->taken = k;
+  /* a beat that the engine dropped leaves no output and no capture word */
+  if (k < r->taken) {
+    tc_fail(m, "output of played beat %ld came after that of beat %ld", k, r->taken - 1);
+    return;
   }
-  int maybe = !r->active;
+  r->dropped += k - r->taken;
+  r->taken = k;
+  int maybe = !r->active && o->release >= r->abort_lo;
   r->taken++;
   if (r->capture) capture_beat(m, k, o, maybe);
   if (r->compare) compare_beat(m, k, o);
@@ -572,8 +664,7 @@ static void expected_beat(tc_model *m, long i, uint32_t *tdata, int *sof, int *l
 
 static void played_beat(tc_model *m, const tc_probe *p) {
   tc_run *r = &m->run;
-  int in_run = r->active ||
-               (r->abort_at >= 0 && p->cycle < r->abort_at + ABORT_TOL && r->played > 0 && r->played < r->total);
+  int in_run = r->active || (r->abort_lo >= 0 && p->cycle < r->abort_hi && r->played > 0 && r->played < r->total);
   if (r->active && r->t0 < 0 && r->played == 0) {
     if (r->early_bursts > 0 || p->cycle <= r->early_free)
       tc_fail(m, "first played beat in cycle %lld, before the last memory access of a burst in flight (cycle %lld)",
@@ -598,11 +689,24 @@ static void played_beat(tc_model *m, const tc_probe *p) {
         tc_fail(m, "played beat %ld: tuser %d tlast %d, expected %d %d", i, p->sof, p->last, sof, last);
     }
     r->played++;
-  } else if (r->abort_at >= 0 && p->cycle >= r->abort_at && p->cycle < r->abort_at + 64 && !r->active &&
+    if (!r->active) abort_narrow(m, p->cycle + 1, r->abort_hi);
+  } else if (r->abort_lo >= 0 && p->cycle >= r->abort_hi && p->cycle < r->abort_hi + 64 && !r->active &&
              r->played < r->total && r->t0 >= 0 && p->cycle == r->t0 + (long long)r->played * r->gap) {
-    tc_fail(m, "played beat %ld in cycle %lld, after the abort in cycle %lld", r->played, p->cycle, r->abort_at);
+    tc_fail(m, "played beat %ld in cycle %lld, after the abort in cycle %lld", r->played, p->cycle, r->abort_hi);
   }
+
+  /* A landing shows on mode_rate from the next cycle. A new rate aborts the run there. */
+  int epoch = eng_status(m, p->cycle) & ENG_EPOCH;
   bnq_model_beat(m->eng, p->cycle, p->tdata, p->sof, p->last);
+  if ((eng_status(m, p->cycle) & ENG_EPOCH) != epoch) {
+    m->rate_prev = m->rate;
+    m->rate = m->pending_rate;
+    m->rate_since = p->cycle + 1;
+    if (m->rate != m->rate_prev && in_run && r->active) {
+      r->rate_change = 1;
+      run_abort(m, p->cycle + 1, p->cycle + 1);
+    }
+  }
 }
 
 /* Probe on the engine input, called by the bound monitor. */
@@ -636,6 +740,23 @@ void bnq_tc_step(void *h, long long cycle) {
     probe_head++;
     probe_count--;
   }
+  /* a due beat that did not come bounds an open abort */
+  if (!r->active && r->abort_lo >= 0 && r->abort_lo < r->abort_hi && r->t0 >= 0 && r->played < r->total) {
+    long long due = r->t0 + (long long)r->played * r->gap;
+    if (due <= cycle && due < r->abort_hi) {
+      if (due < r->abort_lo)
+        tc_fail(m, "played beat %ld due in cycle %lld never came, the abort takes effect from cycle %lld", r->played,
+                due, r->abort_lo);
+      abort_narrow(m, r->abort_lo, due);
+    }
+  }
+  if (!r->active && r->abort_lo >= 0 && r->abort_lo == r->abort_hi && r->t0 >= 0 && r->played < r->total) {
+    long long due = r->t0 + (long long)r->played * r->gap;
+    if (due < r->abort_lo && due < cycle && due >= cycle - 1)
+      tc_fail(m, "played beat %ld due in cycle %lld never came, the abort takes effect in cycle %lld", r->played, due,
+              r->abort_lo);
+  }
+
   bnq_model_busy(m->eng, cycle);
   tc_out o;
   while (bnq_model_out(m->eng, o.tdata, &o.tuser, &o.tlast, &o.release)) {
@@ -666,9 +787,7 @@ void bnq_tc_step(void *h, long long cycle) {
 
   /* end of the run */
   if (m->r.running && r->fall >= 0 && cycle >= r->fall) {
-    if (r->active && r->taken < r->total)
-      tc_fail(m, "output beat %ld of the run never left (due in cycle %lld)", r->taken,
-              r->t0 + (long long)r->taken * r->gap + TC_LATENCY);
+    if (r->active) r->dropped += r->total - r->taken;
     m->r.running = 0;
     if (r->active) {
       r->active = 0;
@@ -676,6 +795,7 @@ void bnq_tc_step(void *h, long long cycle) {
       m->r.done = 1;
     } else {
       m->r.aborted = 1;
+      m->r.rate_change = r->rate_change;
     }
     hist_push(m, r->fall);
   }
@@ -698,9 +818,43 @@ int bnq_tc_out(void *h, svBitVecVal *tdata, int *tuser, int *tlast, long long *r
 int bnq_tc_running(void *h, long long *done_cycle) {
   tc_model *m = h;
   const tc_run *r = &m->run;
-  *done_cycle = r->active && r->abort_at < 0 && r->fall >= 0 ? r->fall : r->end;
+  *done_cycle = r->end;
+  if (r->active && r->t0 >= 0) *done_cycle = r->t0 + (long long)(r->total - 1) * r->gap + TC_LATENCY + RUN_TAIL;
   return r->active;
 }
+
+/* Cycles from which RUNNING can be low, the second one once it is sure; -1 before they are known. */
+void bnq_tc_fall(void *h, long long *first, long long *last) {
+  tc_model *m = h;
+  const tc_run *r = &m->run;
+  *first = *last = -1;
+  if (r->fall >= 0) {
+    *first = r->fall;
+    *last = r->fall_open;
+  } else if (r->active && r->t0 >= 0) {
+    bnq_tc_running(h, first);
+    *last = *first;
+  }
+}
+
+/* Ports seen in a cycle: rready, and mode_rate against the epoch in force. */
+void bnq_tc_ports(void *h, long long cycle, int rready, int mode_rate) {
+  tc_model *m = h;
+  if (!rready) m->rready_low = cycle;
+  int want = rate_at(m, cycle);
+  if (mode_rate != want && m->rate_fail != cycle - 1)
+    tc_fail(m, "mode_rate %d in cycle %lld, expected %d", mode_rate, cycle, want);
+  m->rate_fail = mode_rate != want ? cycle : -2;
+}
+
+/* Cycle sampled by the last register read beat, -1 when only a range of cycles was known. */
+long long bnq_tc_sampled(void *h) { return ((tc_model *)h)->sampled; }
+
+long long bnq_tc_timed_beats(void *h) { return ((tc_model *)h)->timed_beats; }
+
+int bnq_tc_run_rate(void *h) { return ((tc_model *)h)->run.rate; }
+
+long long bnq_tc_dropped(void *h) { return ((tc_model *)h)->run.dropped; }
 
 long long bnq_tc_played(void *h) { return ((tc_model *)h)->run.played; }
 
@@ -718,9 +872,11 @@ int bnq_tc_beat_addr(int addr, int len, int size, int burst, int beat) {
   int bytes = 1 << size;
   if (burst == 0) return addr;
   if (burst == 2) {
+    /* every beat after the first is aligned to the size */
     int total = bytes * (len + 1);
     int lower = addr / total * total;
-    return lower + (addr - lower + beat * bytes) % total;
+    if (beat == 0) return addr;
+    return lower + (addr / bytes * bytes - lower + beat * bytes) % total;
   }
   return beat == 0 ? addr : (addr / bytes * bytes) + beat * bytes;
 }
@@ -825,12 +981,13 @@ static void burst_retire(tc_model *m, tc_burst *b, long long cycle) {
   b->used = 0;
 }
 
+/* A strobe outside the lanes of a narrow or unaligned beat writes nothing. */
 static void mem_write(tc_model *m, int region, long long cycle, int addr, int size, const uint32_t *data, int strb) {
   int lane = addr & ~7;
   int lo = addr & 7, hi = (addr & ~((1 << size) - 1) & 7) + (1 << size);
+  strb &= (0xFF << lo) & ~(0xFF << hi);
   for (int j = 0; j < 8; j++) {
     if (!((strb >> j) & 1)) continue;
-    if (j < lo || j >= hi) tc_fail(m, "write strobe of lane %d outside the beat at 0x%05x size %d", j, addr, size);
     uint8_t v = (uint8_t)(data[j / 4] >> (8 * (j % 4)));
     if (region == REGION_REGS) continue;
     long a = (lane & 0xFFFF) + j;
@@ -844,7 +1001,9 @@ static void mem_write(tc_model *m, int region, long long cycle, int addr, int si
     for (int half = 1; half >= 0; half--) {
       int bytes = (strb >> (4 * half)) & 0xF;
       int n = (off >> 2) + half;
+      m->write_soft = 1;
       if (bytes && n < R_N) reg_write(m, cycle, n, data[half], (uint32_t)bytes);
+      m->write_soft = 0;
     }
   }
 }
@@ -930,9 +1089,19 @@ int bnq_tc_ar(void *h, long long cycle, long long presented, int id, int addr, i
   tc_model *m = h;
   int resp = burst_accept(m, cycle, 0, id, addr, len, size, burst);
   tc_burst *b = 0;
-  for (int i = 0; i < MAX_BURSTS; i++)
-    if (m->bursts[i].used && !m->bursts[i].write && m->bursts[i].accept == cycle) b = &m->bursts[i];
-  if (b) b->presented = presented < cycle ? presented : cycle;
+  int others = 0;
+  for (int i = 0; i < MAX_BURSTS; i++) {
+    tc_burst *o = &m->bursts[i];
+    if (o->used && !o->write && o->accept == cycle && !b) {
+      b = o;
+      continue;
+    }
+    if (o->used && (!o->write || o->region == REGION_REGS)) others++;
+  }
+  if (b) {
+    b->presented = presented < cycle ? presented : cycle;
+    b->timed = others == 0;
+  }
   return resp;
 }
 
@@ -977,6 +1146,17 @@ int bnq_tc_r(void *h, long long cycle, int id, const svBitVecVal *data, int resp
     }
   } else if (want == RESP_OKAY) {
     int off = a & 0xFFF8;
+
+    /* an idle read channel with rready high since the AR handshake issues beat k in cycle accept + 2 + k */
+    long long lo = b->accept, hi = cycle;
+    if (b->timed && m->rready_low < b->accept) {
+      lo = hi = b->accept + READ_ISSUE + b->beats;
+      if (hi > cycle)
+        tc_fail(m, "read beat %d of the burst accepted in cycle %lld answered in cycle %lld, before its issue cycle",
+                b->beats, b->accept, cycle);
+    }
+    m->sampled = lo == hi ? lo : -1;
+    if (lo == hi) m->timed_beats++;
     for (int half = 0; half < 2; half++) {
       int n = (off >> 2) + half;
       uint32_t w, got = data[half];
@@ -984,11 +1164,11 @@ int bnq_tc_r(void *h, long long cycle, int id, const svBitVecVal *data, int resp
         if (got != 0) tc_fail(m, "read of test-chip offset 0x%02x: 0x%08x, expected 0", 4 * n, got);
         continue;
       }
-      if (!reg_check(m, n, b->presented, cycle, got, &w))
+      if (!reg_check(m, n, lo, hi, got, &w))
         tc_fail(m,
-                "read of test-chip register 0x%02x between cycles %lld and %lld: 0x%08x, expected 0x%08x "
+                "read of test-chip register 0x%02x sampling cycles %lld to %lld: 0x%08x, expected 0x%08x "
                 "(run from %lld, first beat %lld, end %lld, abort %lld)",
-                4 * n, b->presented, cycle, got, w, m->run.start, m->run.t0, m->run.end, m->run.abort_at);
+                4 * n, lo, hi, got, w, m->run.start, m->run.t0, m->run.end, m->run.abort_at);
     }
   } else if (resp == RESP_DECERR || b->busy) {
     if (data[0] != 0 || data[1] != 0)

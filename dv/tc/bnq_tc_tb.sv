@@ -87,6 +87,21 @@ module bnq_tc_tb;
     output longint done_cycle
   );
   import "DPI-C" function longint bnq_tc_first_beat(input chandle h);
+  import "DPI-C" function void bnq_tc_fall(
+    input chandle h,
+    output longint first,
+    output longint last
+  );
+  import "DPI-C" function void bnq_tc_ports(
+    input chandle h,
+    input longint cycle,
+    input int rready,
+    input int mode_rate
+  );
+  import "DPI-C" function longint bnq_tc_sampled(input chandle h);
+  import "DPI-C" function longint bnq_tc_timed_beats(input chandle h);
+  import "DPI-C" function int bnq_tc_run_rate(input chandle h);
+  import "DPI-C" function longint bnq_tc_dropped(input chandle h);
   import "DPI-C" function longint bnq_tc_played(input chandle h);
   import "DPI-C" function int bnq_tc_beat_addr(
     input int addr,
@@ -168,6 +183,7 @@ module bnq_tc_tb;
   logic pready;
   logic pslverr;
   logic irq;
+  logic [1:0] mode_rate;
   logic [3:0] s_axi_awid;
   logic [19:0] s_axi_awaddr;
   logic [7:0] s_axi_awlen;
@@ -219,6 +235,7 @@ module bnq_tc_tb;
       .pready       (pready),
       .pslverr      (pslverr),
       .irq          (irq),
+      .mode_rate    (mode_rate),
       .s_axi_awid   (s_axi_awid),
       .s_axi_awaddr (s_axi_awaddr),
       .s_axi_awlen  (s_axi_awlen),
@@ -398,6 +415,8 @@ module bnq_tc_tb;
   int blocking_bresp[$];
   bit [63:0] blocking_rdata[$];
   int blocking_rresp[$];
+  longint blocking_rsample[$];  // cycle each register beat sampled, -1 for a range
+  longint r_beats_seen;
   longint first_aw_cycle;
   longint last_w_cycle;
   longint first_ar_cycle;
@@ -487,6 +506,8 @@ module bnq_tc_tb;
       fail("unknown value on a control output");
 
     bnq_tc_step(model, cycle);
+    if ($isunknown(mode_rate)) fail("unknown value on mode_rate");
+    bnq_tc_ports(model, cycle, int'(s_axi_rready), int'(mode_rate));
 
     // AXI
     if (axi_trace) begin
@@ -551,10 +572,12 @@ module bnq_tc_tb;
         int known = bnq_tc_r(model, cycle, int'(s_axi_rid), s_axi_rdata, int'(s_axi_rresp),
                              int'(s_axi_rlast));
         r_resp_count[s_axi_rresp]++;
+        r_beats_seen++;
         if (s_axi_rlast && known >= 0) r_last_seen++;
         if (s_axi_rid == BlockingId && known >= 0) begin
           blocking_rdata.push_back(s_axi_rdata);
           blocking_rresp.push_back(int'(s_axi_rresp));
+          blocking_rsample.push_back(bnq_tc_sampled(model));
         end
         last_r_cycle  = cycle;
         last_activity = cycle;

@@ -18,8 +18,8 @@ task automatic engine_setup(input int rate, input int cpr, input int slip_thr);
 endtask
 
 function automatic int ctrl_value(input bit run, input bit capture_on, input bit compare_on,
-                                  input int rate, input int loops);
-  return int'(run) | (int'(capture_on) << 1) | (int'(compare_on) << 2) | (rate << 4) | (loops << 8);
+                                  input int loops);
+  return int'(run) | (int'(capture_on) << 1) | (int'(compare_on) << 2) | (loops << 8);
 endfunction
 
 function automatic int rate_gap(input int rate);
@@ -61,43 +61,123 @@ task automatic load_reference(input int beats, input int rot_x, input int rot_y,
   load_words(MemCapt, 0, words);
 endtask
 
-// Polls TC_STATUS until the run is over, back to back from shortly before the
-// cycle the model ends it; the model checks every read.
-task automatic wait_run(input int limit);
-  int value;
-  longint start = cycle;
-  longint done_cycle;
+// TIMED STATUS READS
+localparam int TimedBeats = 16;
+localparam int ReadIssue = 2;  // AR handshake to the first beat on an idle read channel
+
+// A FIXED burst of TC_STATUS on an idle read channel with rready held high, so
+// that beat k samples cycle a+2+k. It is placed so that its beats sample the
+// cycles around fall, and the test checks that RUNNING is high in cycle fall-1
+// and low with DONE or ABORTED in cycle fall. The model checks every beat.
+task automatic timed_fall(input longint fall, input bit aborted, input bit rate_change);
   int delay_max = axi_delay_max;
   int ready_pct = rready_pct;
-  do begin
-    void'(bnq_tc_running(model, done_cycle));
-    if (done_cycle < 0 || cycle < done_cycle - 64) begin
-      repeat ($urandom_range(20, 60)) step();
-    end else begin
-      axi_delay_max = 0;
-      rready_pct = 100;
-    end
-    reg_read(BNQ_TC_REG_STATUS, value);
-    if (cycle - start > limit) begin
-      fail("the run never ended");
+  longint timed_before;
+  bit seen_before = 1'b0;
+  bit seen_at = 1'b0;
+  while (ar_addr.size() > 0 || r_last_seen < ar_issued || aw_addr.size() > 0 || b_seen < aw_issued) step();
+  axi_delay_max = 0;
+  rready_pct = 100;
+  s_axi_rready = 1'b1;
+  if (cycle > fall - ReadIssue - 1) begin
+    fail($sformatf("the status read for cycle %0d cannot be placed from cycle %0d", fall, cycle));
+    return;
+  end
+  while (cycle < fall - ReadIssue - TimedBeats / 2) step();
+  blocking_rdata.delete();
+  blocking_rresp.delete();
+  blocking_rsample.delete();
+  timed_before = bnq_tc_timed_beats(model);
+  queue_read(BlockingId, RegBase + BNQ_TC_REG_STATUS - 4, TimedBeats - 1, 3, BNQ_AXI_FIXED);
+  while (blocking_rdata.size() < TimedBeats) begin
+    step();
+    if (cycle > fall + 1000) begin
+      fail("the timed status read never finished");
       return;
     end
-  end while (value[BNQ_TC_STATUS_RUNNING]);
+  end
   axi_delay_max = delay_max;
   rready_pct = ready_pct;
-  if (bnq_tc_running(model, done_cycle) != 0) fail("the model still runs after RUNNING fell");
-  $display("run over: RUNNING read low in the read answered in cycle %0d, the model ended it in %0d",
-           last_r_cycle, done_cycle);
+  if (bnq_tc_timed_beats(model) - timed_before != TimedBeats)
+    fail($sformatf("only %0d of %0d status beats sampled a known cycle",
+                   bnq_tc_timed_beats(model) - timed_before, TimedBeats));
+  for (int k = 0; k < TimedBeats; k++) begin
+    bit [31:0] value = blocking_rdata[k][63:32];
+    if (blocking_rsample[k] == fall - 1) begin
+      seen_before = 1'b1;
+      if (!value[BNQ_TC_STATUS_RUNNING])
+        fail($sformatf("RUNNING low in cycle %0d, the run ends in cycle %0d", fall - 1, fall));
+    end
+    if (blocking_rsample[k] == fall) begin
+      seen_at = 1'b1;
+      if (value[BNQ_TC_STATUS_RUNNING] || value[BNQ_TC_STATUS_DONE] != !aborted ||
+          value[BNQ_TC_STATUS_ABORTED] != aborted || value[BNQ_TC_STATUS_RATE_CHANGE] != rate_change)
+        fail($sformatf("TC_STATUS 0x%h in cycle %0d, expected the run over with ABORTED %0d RATE_CHANGE %0d",
+                       value, fall, aborted, rate_change));
+    end
+  end
+  if (!seen_before || !seen_at)
+    fail($sformatf("the status beats sampled cycles %0d to %0d, not both %0d and %0d", blocking_rsample[0],
+                   blocking_rsample[TimedBeats-1], fall - 1, fall));
+  $display("run over in cycle %0d (%s), TC_STATUS sampled in cycles %0d to %0d", fall,
+           aborted ? "aborted" : "done", blocking_rsample[0], blocking_rsample[TimedBeats-1]);
+  blocking_rdata.delete();
+  blocking_rresp.delete();
+  blocking_rsample.delete();
 endtask
 
+// The cycle in which RUNNING falls once the model knows it exactly.
+task automatic fall_cycle(input int limit, output longint fall);
+  longint first;
+  longint last;
+  longint start = cycle;
+  longint next_poll = cycle + $urandom_range(20, 60);
+  int value;
+  forever begin
+    bnq_tc_fall(model, first, last);
+    if (first >= 0 && first == last) break;
+    if (cycle - start > limit) begin
+      fail("the run never ended");
+      fall = -1;
+      return;
+    end
+
+    // random polls well before the end
+    if (cycle >= next_poll && (first < 0 || cycle < first - 80)) begin
+      reg_read(BNQ_TC_REG_STATUS, value);
+      next_poll = cycle + $urandom_range(20, 60);
+    end else begin
+      step();
+    end
+  end
+  fall = first;
+endtask
+
+// Waits for the end of a run and checks the cycle of DONE or ABORTED exactly.
+task automatic wait_end(input int limit, input bit aborted, input bit rate_change);
+  longint fall;
+  longint done_cycle;
+  fall_cycle(limit, fall);
+  if (fall < 0) return;
+  timed_fall(fall, aborted, rate_change);
+  if (bnq_tc_running(model, done_cycle) != 0) fail("the model still runs after RUNNING fell");
+endtask
+
+task automatic wait_run(input int limit);
+  wait_end(limit, 1'b0, 1'b0);
+endtask
+
+// The pace comes from the engine's mode; rate is the mode the test set up.
 task automatic start_run(input int len, input int loops, input int rate, input bit capture_on,
                          input bit compare_on, input int skip, input int slice);
   reg_write(BNQ_TC_REG_LEN, len);
   reg_write(BNQ_TC_REG_SKIP, skip);
   reg_write(BNQ_TC_REG_SLICE, slice);
-  reg_write(BNQ_TC_REG_CTRL, ctrl_value(1'b1, capture_on, compare_on, rate, loops));
+  reg_write(BNQ_TC_REG_CTRL, ctrl_value(1'b1, capture_on, compare_on, loops));
   if ((bnq_tc_reg(model, BNQ_TC_REG_STATUS) & 1) == 0)
     fail("the model refused a start the test means to be legal");
+  else if (bnq_tc_run_rate(model) != rate)
+    fail($sformatf("the model paces the run by mode %0d, the test set up %0d", bnq_tc_run_rate(model), rate));
 endtask
 
 // Reads every test-chip register; the model checks each one.
@@ -599,6 +679,16 @@ task automatic wait_played(input int beats);
   while (cycle < first + beats) step();
 endtask
 
+// ABORTED checked in its exact cycle right after the abort
+task automatic aborted_run();
+  int value;
+  full_rate_axi();
+  wait_end(2000, 1'b1, 1'b0);
+  value = bnq_tc_reg(model, BNQ_TC_REG_STATUS);
+  if (!value[BNQ_TC_STATUS_ABORTED]) fail("the model did not abort the run");
+  random_axi();
+endtask
+
 task automatic test_rst(input int kind);
   longint ended;
   int value;
@@ -629,6 +719,7 @@ task automatic test_rst(input int kind);
       1: begin
         // datapath reset
         apb_write(BNQ_REG_CTRL, (1 << BNQ_CTRL_ENABLE) | (1 << BNQ_CTRL_DP_RESET));
+        aborted_run();
         repeat (5) step();
         apb_idle_max = 0;
         apb_write(BNQ_REG_CTRL, 1 << BNQ_CTRL_ENABLE);
@@ -639,6 +730,7 @@ task automatic test_rst(input int kind);
       2: begin
         // CTRL.ENABLE cleared
         apb_write(BNQ_REG_CTRL, 0);
+        aborted_run();
         repeat (5) step();
         apb_idle_max = 0;
         apb_write(BNQ_REG_CTRL, 1 << BNQ_CTRL_ENABLE);
@@ -648,24 +740,14 @@ task automatic test_rst(input int kind);
       end
       default: begin
         // RUN cleared
-        reg_write(BNQ_TC_REG_CTRL, ctrl_value(1'b0, 1'b1, 1'b0, BNQ_RATE_4, 2));
+        full_rate_axi();
+        reg_write(BNQ_TC_REG_CTRL, ctrl_value(1'b0, 1'b1, 1'b0, 2));
+        aborted_run();
         ended = cycle;
         access_after_reset(ended);
       end
     endcase
-    if (kind != 0) begin
-      int polls = 0;
-      full_rate_axi();
-      do begin
-        reg_read(BNQ_TC_REG_STATUS, value);
-        polls++;
-      end while (value[BNQ_TC_STATUS_RUNNING] && polls < 100);
-      $display("abort: RUNNING read low in the read answered in cycle %0d, %0d cycles after the reset ended",
-               last_r_cycle, last_r_cycle - ended);
-      value = bnq_tc_reg(model, BNQ_TC_REG_STATUS);
-      if (!value[BNQ_TC_STATUS_ABORTED]) fail("the model did not abort the run");
-      random_axi();
-    end
+
     repeat (300) step();
     read_all_regs();
     if (!compare_on) read_words(MemCapt, 0, 40);
@@ -710,33 +792,31 @@ task automatic test_regs();
   reg_write(BNQ_TC_REG_SKIP, 0);
   reg_write(BNQ_TC_REG_SLICE, SliceQpsk);
   reg_write(BNQ_TC_REG_LEN, 64);
-  reg_write(BNQ_TC_REG_CTRL, ctrl_value(1'b1, 1'b1, 1'b0, BNQ_RATE_4, 1));
+  reg_write(BNQ_TC_REG_CTRL, ctrl_value(1'b1, 1'b1, 1'b0, 1));
   expect_refused("s_axis_tready low");
   engine_setup(BNQ_RATE_4, CprDefault, 16'h1C00);
   reg_write(BNQ_TC_REG_LEN, 15);
-  reg_write(BNQ_TC_REG_CTRL, ctrl_value(1'b1, 1'b1, 1'b0, BNQ_RATE_4, 1));
+  reg_write(BNQ_TC_REG_CTRL, ctrl_value(1'b1, 1'b1, 1'b0, 1));
   expect_refused("TC_LEN 15");
   reg_write(BNQ_TC_REG_LEN, 2049);
-  reg_write(BNQ_TC_REG_CTRL, ctrl_value(1'b1, 1'b1, 1'b0, BNQ_RATE_4, 1));
+  reg_write(BNQ_TC_REG_CTRL, ctrl_value(1'b1, 1'b1, 1'b0, 1));
   expect_refused("TC_LEN 2049");
   reg_write(BNQ_TC_REG_LEN, 64);
-  reg_write(BNQ_TC_REG_CTRL, ctrl_value(1'b1, 1'b1, 1'b0, BNQ_RATE_4, 0));
+  reg_write(BNQ_TC_REG_CTRL, ctrl_value(1'b1, 1'b1, 1'b0, 0));
   expect_refused("LOOPS 0");
-  reg_write(BNQ_TC_REG_CTRL, ctrl_value(1'b1, 1'b1, 1'b0, 3, 1));
-  expect_refused("RATE 3");
-  reg_write(BNQ_TC_REG_CTRL, ctrl_value(1'b1, 1'b1, 1'b1, BNQ_RATE_4, 1));
+  reg_write(BNQ_TC_REG_CTRL, ctrl_value(1'b1, 1'b1, 1'b1, 1));
   expect_refused("CAPTURE and COMPARE");
 
   // compare with a slicing unit or format out of range
   reg_write(BNQ_TC_REG_SLICE, 0);
-  reg_write(BNQ_TC_REG_CTRL, ctrl_value(1'b1, 1'b0, 1'b1, BNQ_RATE_2, 3));
+  reg_write(BNQ_TC_REG_CTRL, ctrl_value(1'b1, 1'b0, 1'b1, 3));
   expect_refused("TC_SLICE.SHIFT 0");
-  expect_model(BNQ_TC_REG_CTRL, ctrl_value(1'b0, 1'b0, 1'b1, BNQ_RATE_2, 3), "fields of a refused start");
+  expect_model(BNQ_TC_REG_CTRL, ctrl_value(1'b0, 1'b0, 1'b1, 3), "fields of a refused start");
   reg_write(BNQ_TC_REG_SLICE, 9);
-  reg_write(BNQ_TC_REG_CTRL, ctrl_value(1'b1, 1'b0, 1'b1, BNQ_RATE_4, 1));
+  reg_write(BNQ_TC_REG_CTRL, ctrl_value(1'b1, 1'b0, 1'b1, 1));
   expect_refused("TC_SLICE.SHIFT 9");
   reg_write(BNQ_TC_REG_SLICE, (3 << BNQ_TC_SLICE_FMT) | 4);
-  reg_write(BNQ_TC_REG_CTRL, ctrl_value(1'b1, 1'b0, 1'b1, BNQ_RATE_4, 1));
+  reg_write(BNQ_TC_REG_CTRL, ctrl_value(1'b1, 1'b0, 1'b1, 1));
   expect_refused("TC_SLICE.FMT 3");
   reg_write(BNQ_TC_REG_SLICE, SliceQpsk);
 
@@ -747,12 +827,12 @@ task automatic test_regs();
 
   // the start sees the TC_LEN of its own 64-bit write
   reg_write(BNQ_TC_REG_LEN, 2049);
-  reg_write_strb(BNQ_TC_REG_CTRL, {32'd64, 32'(ctrl_value(1'b1, 1'b1, 1'b0, BNQ_RATE_4, 2))}, 8'hFF);
+  reg_write_strb(BNQ_TC_REG_CTRL, {32'd64, 32'(ctrl_value(1'b1, 1'b1, 1'b0, 2))}, 8'hFF);
   value = bnq_tc_reg(model, BNQ_TC_REG_STATUS);
   if (!value[BNQ_TC_STATUS_RUNNING]) fail("the model refused the start");
 
   // RUN clear without byte 0 neither aborts nor changes the run
-  reg_write_strb(BNQ_TC_REG_CTRL, {32'd64, 32'(ctrl_value(1'b0, 1'b0, 1'b1, BNQ_RATE_2, 5))}, 8'hFE);
+  reg_write_strb(BNQ_TC_REG_CTRL, {32'd64, 32'(ctrl_value(1'b0, 1'b0, 1'b1, 5))}, 8'hFE);
   value = bnq_tc_reg(model, BNQ_TC_REG_STATUS);
   if (!value[BNQ_TC_STATUS_RUNNING]) fail("the model aborted on a write without byte 0");
 
@@ -760,7 +840,7 @@ task automatic test_regs();
   reg_write(BNQ_TC_REG_LEN, 99);
   reg_write(BNQ_TC_REG_SKIP, 12);
   reg_write(BNQ_TC_REG_SLICE, 3);
-  reg_write(BNQ_TC_REG_CTRL, ctrl_value(1'b1, 1'b0, 1'b1, BNQ_RATE_2, 7));
+  reg_write(BNQ_TC_REG_CTRL, ctrl_value(1'b1, 1'b0, 1'b1, 7));
   read_all_regs();
   axi_wait_idle();
   random_axi();
@@ -769,8 +849,8 @@ task automatic test_regs();
   read_words(MemCapt, 0, 128);
 
   // a refused start after a finished run keeps DONE
-  reg_write(BNQ_TC_REG_CTRL, ctrl_value(1'b1, 1'b1, 1'b0, 3, 1));
-  expect_refused("RATE 3 after a run");
+  reg_write(BNQ_TC_REG_CTRL, ctrl_value(1'b1, 1'b1, 1'b0, 0));
+  expect_refused("LOOPS 0 after a run");
   finish_test(128);
 endtask
 
