@@ -5,6 +5,8 @@ localparam int SliceQpsk = 5;  // DEC_SHIFT 7 less OUTP.SHIFT 2
 
 chandle capture;
 
+// The commit lands on a short stream on the stream ports, so that mode_rate
+// shows the mode before the first run.
 task automatic engine_setup(input int rate, input int cpr, input int slip_thr);
   int value;
   apb_write(BNQ_REG_MODE, rate);
@@ -15,6 +17,8 @@ task automatic engine_setup(input int rate, input int cpr, input int slip_thr);
   apb_read(BNQ_REG_ERR, -1, value);
   if (value != 0) fail($sformatf("engine ERR 0x%h after the commit", value));
   apb_write(BNQ_REG_CTRL, 1 << BNQ_CTRL_ENABLE);
+  stream_beats(20, 4);
+  repeat (200) step();
 endtask
 
 function automatic int ctrl_value(input bit run, input bit capture_on, input bit compare_on,
@@ -212,7 +216,8 @@ task automatic stream_beats(input int beats, input int gap);
       s_axis_tvalid = 1'b0;
       repeat (gap - 1) step();
     end
-    bnq_tc_src_beat(capture, b % 16, w);
+    if (capture != null) bnq_tc_src_beat(capture, b % 16, w);
+    else w = '0;
     s_axis_tvalid = 1'b1;
     s_axis_tdata  = w;
     s_axis_tuser  = b == 0;
@@ -872,6 +877,387 @@ task automatic test_random_start();
   finish_test(768);
 endtask
 
+// PACE FROM THE ENGINE
+// Lands a commit of another mode with beats on the stream ports, one in four
+// clocks, which stays above every mode's minimum source rate.
+task automatic commit_mode(input int rate, input int outp_shift);
+  int value;
+  apb_write(BNQ_REG_MODE, rate);
+  apb_write(BNQ_REG_OUTP, outp_shift);
+  apb_write(BNQ_REG_COMMIT, 1);
+  apb_read(BNQ_REG_ERR, -1, value);
+  if (value != 0) fail($sformatf("engine ERR 0x%h after the commit", value));
+endtask
+
+task automatic wait_engine_idle();
+  int value;
+  int polls = 0;
+  do begin
+    repeat (20) step();
+    apb_read(BNQ_REG_STATUS, 0, value);
+    polls++;
+  end while (value[BNQ_STATUS_BUSY] && polls < 100);
+  if (value[BNQ_STATUS_BUSY]) fail("the engine stayed BUSY");
+endtask
+
+task automatic expect_mode_rate(input int rate, input string what);
+  if (mode_rate !== rate[1:0]) fail($sformatf("%s: mode_rate %0d, the test expects %0d", what, mode_rate, rate));
+endtask
+
+localparam int PaceLen = 128;
+localparam int PaceLoops = 2;
+
+task automatic test_pace(input int first_rate, input int second_rate);
+  int total = PaceLen * PaceLoops;
+  full_rate_axi();
+  load_capture(PaceLen, 20.0, -1, 0.0, 0.0);
+  random_axi();
+  engine_setup(first_rate, CprDefault, 16'h1C00);
+  expect_mode_rate(first_rate, "after the first commit");
+  for (int round = 0; round < 2; round++) begin
+    int rate = round == 0 ? first_rate : second_rate;
+    if (round == 1) begin
+      wait_engine_idle();
+      commit_mode(second_rate, 2);
+      stream_beats(40, 4);
+      repeat (300) step();
+      expect_mode_rate(second_rate, "after the landing on the stream ports");
+    end
+    start_run(PaceLen, PaceLoops, rate, 1'b1, 1'b0, 0, SliceQpsk);
+    wait_run(total * rate_gap(rate) + 2000);
+    read_all_regs();
+    expect_model(BNQ_TC_REG_CAPT, total, "TC_CAPT");
+    full_rate_axi();
+    read_words(MemCapt, 0, total);
+    random_axi();
+  end
+  finish_test(2 * total + 40);
+endtask
+
+// COMMITS DURING A RUN
+localparam int CommitLen = 256;
+
+// The model's epoch bit of the engine, read through APB.
+task automatic engine_epoch(output int epoch);
+  int value;
+  apb_read(BNQ_REG_STATUS, 1 << BNQ_STATUS_EPOCH, value);
+  epoch = value[BNQ_STATUS_EPOCH];
+endtask
+
+// Waits until played beat n of the run has gone by.
+task automatic wait_beat(input int n, input int gap);
+  longint first;
+  do step(); while (bnq_tc_first_beat(model) < 0);
+  first = bnq_tc_first_beat(model);
+  while (cycle < first + n * gap) step();
+endtask
+
+// Two commits that keep the rate land on the first beats of passes 2 and 3.
+task automatic test_commit_keep();
+  int loops = 3;
+  int rate = BNQ_RATE_2;
+  int gap = rate_gap(rate);
+  int total = CommitLen * loops;
+  int epoch_before;
+  int epoch_after;
+  full_rate_axi();
+  load_capture(CommitLen, 20.0, -1, 0.0, 0.0);
+  random_axi();
+  engine_setup(rate, CprDefault, 16'h1C00);
+  wait_engine_idle();
+  engine_epoch(epoch_before);
+  start_run(CommitLen, loops, rate, 1'b1, 1'b0, 0, SliceQpsk);
+  wait_beat(40, gap);
+  commit_mode(rate, 1);
+  wait_beat(CommitLen + 100, gap);
+  engine_epoch(epoch_after);
+  if (epoch_after == epoch_before) fail("the first commit did not land in pass 2");
+  wait_engine_idle();
+  commit_mode(rate, 3);
+  wait_run(total * gap + 2000);
+  engine_epoch(epoch_after);
+  if (epoch_after != epoch_before) fail("the second commit did not land in pass 3");
+  expect_mode_rate(rate, "after two commits that keep the rate");
+  read_all_regs();
+  expect_model(BNQ_TC_REG_CAPT, total, "TC_CAPT");
+  full_rate_axi();
+  read_words(MemCapt, 0, total);
+  finish_test(total);
+endtask
+
+// Datapath reset after an aborted run, which drops the beats the run left open.
+task automatic dp_reset_after_abort();
+  repeat (200) step();
+  apb_write(BNQ_REG_CTRL, (1 << BNQ_CTRL_ENABLE) | (1 << BNQ_CTRL_DP_RESET));
+  repeat (5) step();
+  apb_write(BNQ_REG_CTRL, 1 << BNQ_CTRL_ENABLE);
+  repeat (300) step();
+endtask
+
+// Output beats taken before a rate change lands on the first beat of pass 2:
+// those that leave by the cycle of that beat.
+function automatic int taken_before_landing(input int len, input int gap);
+  return len - 128 / gap + 1;
+endfunction
+
+// A commit with another rate lands on the first beat of pass 2 and aborts the run.
+task automatic test_commit_rate();
+  int loops = 3;
+  int win = 16;
+  int from_rate[2] = '{BNQ_RATE_4, BNQ_RATE_2};
+  int to_rate[2] = '{BNQ_RATE_2, BNQ_RATE_4};
+  longint done_cycle;
+  int value;
+  full_rate_axi();
+  load_capture(CommitLen, 20.0, -1, 0.0, 0.0);
+  load_reference(CommitLen, 0, 0, 0, 0, 0, win);
+  random_axi();
+  engine_setup(from_rate[0], CprDefault, 16'h1C00);
+  for (int round = 0; round < 2; round++) begin
+    bit compare_on = round == 1;
+    int gap = rate_gap(from_rate[round]);
+    int taken = taken_before_landing(CommitLen, gap);
+    wait_engine_idle();
+    start_run(CommitLen, loops, from_rate[round], !compare_on, compare_on, 4 * win, SliceQpsk);
+    wait_beat(40, gap);
+    commit_mode(to_rate[round], 2);
+    while (bnq_tc_running(model, done_cycle) != 0) step();
+    allow_late = 1'b1;
+    wait_end(CommitLen * gap, 1'b1, 1'b1);
+    expect_mode_rate(to_rate[round], "after the rate change");
+    if (bnq_tc_played(model) != CommitLen + 1)
+      fail($sformatf("the model played %0d beats, the test expects %0d", bnq_tc_played(model), CommitLen + 1));
+    read_all_regs();
+    if (compare_on) expect_errors(0, 0, 4 * (taken - win));
+    else expect_model(BNQ_TC_REG_CAPT, taken, "TC_CAPT");
+    full_rate_axi();
+    if (compare_on) read_words(MemPlay, 0, 40);
+    else read_words(MemCapt, 0, taken + 8);
+    random_axi();
+    dp_reset_after_abort();
+    allow_late = 1'b0;
+  end
+
+  // a whole run in the new mode afterwards
+  start_run(CommitLen, 1, to_rate[1], 1'b0, 1'b1, 4 * win, SliceQpsk);
+  wait_run(CommitLen * 4 + 2000);
+  read_all_regs();
+  expect_errors(0, 0, 4 * (CommitLen - win));
+  finish_test(CommitLen);
+endtask
+
+// A commit pending at the start lands on the first played beat.
+task automatic test_commit_pending();
+  int len = 64;
+  int value;
+  full_rate_axi();
+  load_capture(len, 20.0, -1, 0.0, 0.0);
+  random_axi();
+  engine_setup(BNQ_RATE_4, CprDefault, 16'h1C00);
+  wait_engine_idle();
+
+  // another rate: the run is aborted after its first beat, and no beat is taken
+  commit_mode(BNQ_RATE_1, 2);
+  start_run(len, 2, BNQ_RATE_4, 1'b1, 1'b0, 0, SliceQpsk);
+  do step(); while (bnq_tc_first_beat(model) < 0);
+  allow_late = 1'b1;
+  wait_end(2000, 1'b1, 1'b1);
+  expect_mode_rate(BNQ_RATE_1, "after the pending commit landed");
+  if (bnq_tc_played(model) != 1) fail($sformatf("the model played %0d beats, the test expects 1", bnq_tc_played(model)));
+  read_all_regs();
+  expect_model(BNQ_TC_REG_CAPT, 0, "TC_CAPT");
+  dp_reset_after_abort();
+  allow_late = 1'b0;
+
+  // the same rate: the run goes on with the new settings from its first beat
+  wait_engine_idle();
+  commit_mode(BNQ_RATE_1, 1);
+  start_run(len, 2, BNQ_RATE_1, 1'b1, 1'b0, 0, SliceQpsk);
+  wait_run(2 * len * 4 + 2000);
+  expect_mode_rate(BNQ_RATE_1, "after the pending commit that keeps the rate");
+  read_all_regs();
+  expect_model(BNQ_TC_REG_CAPT, 2 * len, "TC_CAPT");
+  full_rate_axi();
+  read_words(MemCapt, 0, 2 * len);
+  finish_test(2 * len);
+endtask
+
+// AXI: A MASTER THAT HOLDS WRITE DATA UNTIL THE READ OF THE SAME WORD RETURNS
+task automatic queue_aw(input int id, input int addr, input int len, input int size, input int burst);
+  aw_id.push_back(id);
+  aw_addr.push_back(addr);
+  aw_len.push_back(len);
+  aw_size.push_back(size);
+  aw_burst.push_back(burst);
+  aw_issued++;
+endtask
+
+task automatic queue_w(input int addr, input int len, input int size, input int burst,
+                       input bit [7:0] extra_strb);
+  for (int k = 0; k <= len; k++) begin
+    int a = bnq_tc_beat_addr(addr, len, size, burst, k);
+    w_data.push_back({$urandom, $urandom});
+    w_strb.push_back(beat_lanes(a, size) | extra_strb);
+    w_last.push_back(k == len);
+  end
+endtask
+
+localparam int HoldTimeout = 2000;
+
+task automatic test_axi_hold_w();
+  bit [255:0] words[$];
+  for (int i = 0; i < 128; i++) words.push_back({8{$urandom}});
+  full_rate_axi();
+  load_words(MemPlay, 0, words);
+  load_words(MemCapt, 0, words);
+  for (int round = 0; round < 2; round++) begin
+    if (round == 1) random_axi();
+    for (int i = 0; i < 48; i++) begin
+      int kind = i % 4;
+      int base = i % 2 ? CaptBase : PlayBase;
+      int word = 32 * $urandom_range(0, 63);
+      int size = $urandom_range(0, 3);
+      int len = kind == 3 ? $urandom_range(1, 7) : 0;
+      int waddr = base + word + 8 * $urandom_range(0, 3);
+      int raddr;
+      longint r_before = r_last_seen;
+      longint b_before = b_seen;
+      longint start;
+      waddr = waddr + ($urandom_range(0, 7) & ~((1 << size) - 1));
+      case (kind)
+        0: raddr = waddr;  // the same 64-bit lane
+        1: raddr = (waddr & ~31) + ((waddr + 8) & 24);  // another lane of the same memory word
+        2: begin  // a register
+          waddr = RegBase + BNQ_TC_REG_SKIP;
+          raddr = waddr;
+          size = 2;
+          len = 0;
+        end
+        default: raddr = waddr & ~7;  // a burst over the written lanes
+      endcase
+      queue_aw(i % 15, waddr, len, size, BNQ_AXI_INCR);
+      repeat ($urandom_range(0, 3)) step();
+      queue_read(i % 15, raddr & ~7, len, 3, BNQ_AXI_INCR);
+      start = cycle;
+      while (r_last_seen == r_before) begin
+        step();
+        if (cycle - start > HoldTimeout) begin
+          fail($sformatf("deadlock: the read of 0x%h never answered while the write to 0x%h waits for its data",
+                         raddr, waddr));
+          finish_test(0);
+        end
+      end
+      queue_w(waddr, len, size, BNQ_AXI_INCR, 8'h00);
+      start = cycle;
+      while (b_seen == b_before) begin
+        step();
+        if (cycle - start > HoldTimeout) begin
+          fail($sformatf("the write to 0x%h never answered", waddr));
+          finish_test(0);
+        end
+      end
+    end
+  end
+  axi_wait_idle();
+  full_rate_axi();
+  read_words(MemPlay, 0, 128);
+  read_words(MemCapt, 0, 128);
+  read_all_regs();
+  finish_test(0);
+endtask
+
+// AXI: WRAP BURSTS WITH UNALIGNED START ADDRESSES
+// The reads of a round follow its writes once these are answered, because
+// the order of a read and a write of one word that overlap in time is open.
+task automatic test_axi_wrap();
+  int count = 0;
+  int rd_addr[$];
+  int rd_len[$];
+  int rd_size[$];
+  init_memories();
+  for (int round = 0; round < 2; round++) begin
+    if (round == 0) full_rate_axi();
+    else random_axi();
+    for (int size = 0; size < 4; size++)
+    for (int l = 0; l < 4; l++) begin
+      int len = (2 << l) - 1;
+      int span = (len + 1) << size;
+      for (int i = 0; i < 3; i++) begin
+        int mem = $urandom_range(0, 1);
+        int base = mem == MemPlay ? PlayBase : CaptBase;
+        int lower = $urandom_range(0, AxiSpan / span - 1) * span;
+        int offset = $urandom_range(0, span - 1);
+
+        // unaligned to the size where the size allows it
+        if (size > 0 && (offset & ((1 << size) - 1)) == 0) offset = offset | 1;
+        if (offset >= span) offset = span - 1;
+        queue_write($urandom_range(0, 14), base + lower + offset, len, size, BNQ_AXI_WRAP, 1'b0);
+        rd_addr.push_back(base + lower + (offset ^ 1));
+        rd_len.push_back(len);
+        rd_size.push_back(size);
+        count++;
+      end
+    end
+    axi_wait_idle();
+    while (rd_addr.size() > 0)
+      queue_read($urandom_range(0, 14), rd_addr.pop_front(), rd_len.pop_front(), rd_size.pop_front(),
+                 BNQ_AXI_WRAP);
+    axi_wait_idle();
+  end
+  $display("%0d unaligned WRAP writes and reads", count);
+  if (b_resp_count[2] + b_resp_count[3] + r_resp_count[2] + r_resp_count[3] != 0)
+    fail("an error response to a legal WRAP burst");
+  full_rate_axi();
+  read_words(MemPlay, 0, AxiSpan / 32);
+  read_words(MemCapt, 0, AxiSpan / 32);
+  finish_test(0);
+endtask
+
+// AXI: STROBES OUTSIDE A NARROW BEAT'S LANES
+task automatic test_axi_strobes();
+  int value;
+  init_memories();
+  for (int i = 0; i < 80; i++) begin
+    int size = $urandom_range(0, 2);
+    int burst = $urandom_range(0, 2);
+    int len = burst == BNQ_AXI_WRAP ? (2 << $urandom_range(0, 3)) - 1 : $urandom_range(0, 15);
+    int mem = $urandom_range(0, 1);
+    int addr = $urandom_range(0, AxiSpan / 2);
+    if (burst == BNQ_AXI_WRAP) addr = addr & ~((1 << size) - 1);
+    if ((addr & 4095) + 64 > 4096) addr = addr - 64;
+    queue_aw($urandom_range(0, 14), (mem == MemPlay ? PlayBase : CaptBase) + addr, len, size, burst);
+    queue_w((mem == MemPlay ? PlayBase : CaptBase) + addr, len, size, burst, $urandom_range(1, 255));
+  end
+  axi_wait_idle();
+
+  // registers: a narrow write carries RUN and junk on every lane
+  full_rate_axi();
+  reg_write(BNQ_TC_REG_LEN, 64);
+  reg_write(BNQ_TC_REG_CTRL, ctrl_value(1'b0, 1'b1, 1'b0, 2));
+  queue_aw(3, RegBase + BNQ_TC_REG_LEN, 0, 2, BNQ_AXI_INCR);
+  w_data.push_back({32'd100, 32'(ctrl_value(1'b1, 1'b1, 1'b0, 7))});
+  w_strb.push_back(8'hFF);
+  w_last.push_back(1'b1);
+  queue_aw(3, RegBase + BNQ_TC_REG_CTRL + 2, 0, 1, BNQ_AXI_INCR);
+  w_data.push_back({32'd200, 32'(ctrl_value(1'b1, 1'b1, 1'b0, 9))});
+  w_strb.push_back(8'hFF);
+  w_last.push_back(1'b1);
+  queue_aw(3, RegBase + BNQ_TC_REG_SLICE, 0, 0, BNQ_AXI_INCR);
+  w_data.push_back({32'hFFFF_FFFF, 32'h0000_0035});
+  w_strb.push_back(8'hFF);
+  w_last.push_back(1'b1);
+  axi_wait_idle();
+  value = bnq_tc_reg(model, BNQ_TC_REG_STATUS);
+  if (value[BNQ_TC_STATUS_RUNNING]) fail("the model started a run from a strobe outside the beat");
+  expect_model(BNQ_TC_REG_LEN, 100, "TC_LEN");
+  expect_model(BNQ_TC_REG_CTRL, ctrl_value(1'b0, 1'b1, 1'b0, 2), "TC_CTRL");
+  expect_model(BNQ_TC_REG_SLICE, 32'h35, "TC_SLICE");
+  read_all_regs();
+  read_words(MemPlay, 0, AxiSpan / 32);
+  read_words(MemCapt, 0, AxiSpan / 32);
+  finish_test(0);
+endtask
+
 task automatic run_test();
   case (test_name)
     "axi_bursts": test_axi_bursts();
@@ -891,6 +1277,15 @@ task automatic run_test();
     "rst_abort": test_rst(3);
     "regs": test_regs();
     "random_start": test_random_start();
+    "pace_m4": test_pace(BNQ_RATE_4, BNQ_RATE_2);
+    "pace_m2": test_pace(BNQ_RATE_2, BNQ_RATE_1);
+    "pace_m1": test_pace(BNQ_RATE_1, BNQ_RATE_4);
+    "commit_keep": test_commit_keep();
+    "commit_rate": test_commit_rate();
+    "commit_pending": test_commit_pending();
+    "axi_hold_w": test_axi_hold_w();
+    "axi_wrap": test_axi_wrap();
+    "axi_strobes": test_axi_strobes();
     default: begin
       fail({"unknown test ", test_name});
       finish_test(0);

@@ -5,7 +5,8 @@ TC_C := $(sort $(wildcard dv/model/bnq_model*.c)) dv/model/bnq_channel.c dv/tc/b
 
 TOP_TESTS += tc_axi_bursts tc_axi_raw tc_axi_errors tc_axi_rate tc_play_m4 tc_play_m2 tc_play_m1 tc_cmp_clean \
 	tc_cmp_rot tc_cmp_loop tc_cmp_slip tc_rst_n tc_rst_dp tc_rst_enable tc_rst_abort tc_regs \
-	tc_random_start
+	tc_random_start tc_axi_hold_w tc_axi_wrap tc_axi_strobes tc_pace_m4 tc_pace_m2 tc_pace_m1 \
+	tc_commit_keep tc_commit_rate tc_commit_pending
 
 # AXI SLAVE
 tc_axi_bursts:
@@ -20,6 +21,16 @@ tc_axi_errors:
 tc_axi_rate:
 	$(call sim_test,$@,$(TC_F),$(TC_C),bnq_tc_tb,103,+TEST=axi_rate $(TC_PLUSARGS),)
 
+# The master holds each write's data until the read of the same word has returned.
+tc_axi_hold_w:
+	$(call sim_test,$@,$(TC_F),$(TC_C),bnq_tc_tb,105,+TEST=axi_hold_w $(TC_PLUSARGS),)
+
+tc_axi_wrap:
+	$(call sim_test,$@,$(TC_F),$(TC_C),bnq_tc_tb,106,+TEST=axi_wrap $(TC_PLUSARGS),)
+
+tc_axi_strobes:
+	$(call sim_test,$@,$(TC_F),$(TC_C),bnq_tc_tb,107,+TEST=axi_strobes $(TC_PLUSARGS),)
+
 # PLAYBACK AND CAPTURE
 tc_play_m4:
 	$(call sim_test,$@,$(TC_F),$(TC_C),bnq_tc_tb,111,+TEST=play_m4 $(TC_PLUSARGS),)
@@ -29,6 +40,27 @@ tc_play_m2:
 
 tc_play_m1:
 	$(call sim_test,$@,$(TC_F),$(TC_C),bnq_tc_tb,113,+TEST=play_m1 $(TC_PLUSARGS),)
+
+# PACE FROM THE ENGINE
+# A run in the named mode, then a commit of another mode on the stream ports and a run in that mode.
+tc_pace_m4:
+	$(call sim_test,$@,$(TC_F),$(TC_C),bnq_tc_tb,114,+TEST=pace_m4 $(TC_PLUSARGS),)
+
+tc_pace_m2:
+	$(call sim_test,$@,$(TC_F),$(TC_C),bnq_tc_tb,115,+TEST=pace_m2 $(TC_PLUSARGS),)
+
+tc_pace_m1:
+	$(call sim_test,$@,$(TC_F),$(TC_C),bnq_tc_tb,116,+TEST=pace_m1 $(TC_PLUSARGS),)
+
+# COMMITS DURING A RUN
+tc_commit_keep:
+	$(call sim_test,$@,$(TC_F),$(TC_C),bnq_tc_tb,161,+TEST=commit_keep $(TC_PLUSARGS),)
+
+tc_commit_rate:
+	$(call sim_test,$@,$(TC_F),$(TC_C),bnq_tc_tb,162,+TEST=commit_rate $(TC_PLUSARGS),)
+
+tc_commit_pending:
+	$(call sim_test,$@,$(TC_F),$(TC_C),bnq_tc_tb,163,+TEST=commit_pending $(TC_PLUSARGS),)
 
 # COMPARE
 tc_cmp_clean:
