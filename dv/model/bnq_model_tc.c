@@ -695,14 +695,14 @@ static void played_beat(tc_model *m, const tc_probe *p) {
     tc_fail(m, "played beat %ld in cycle %lld, after the abort in cycle %lld", r->played, p->cycle, r->abort_hi);
   }
 
-  /* A landing shows on mode_rate from the next cycle. A new rate aborts the run there. */
+  /* A landing shows on mode_rate from the next cycle. A rate other than the one at the start aborts the run there. */
   int epoch = eng_status(m, p->cycle) & ENG_EPOCH;
   bnq_model_beat(m->eng, p->cycle, p->tdata, p->sof, p->last);
   if ((eng_status(m, p->cycle) & ENG_EPOCH) != epoch) {
     m->rate_prev = m->rate;
     m->rate = m->pending_rate;
     m->rate_since = p->cycle + 1;
-    if (m->rate != m->rate_prev && in_run && r->active) {
+    if (m->rate != r->rate && r->active) {
       r->rate_change = 1;
       run_abort(m, p->cycle + 1, p->cycle + 1);
     }

@@ -385,6 +385,17 @@ module bnq_tc_tb;
     end
   endtask
 
+  // The datapath reset finishes the beats in flight without letting their
+  // outputs leave, so a late beat still held then is lost as well.
+  task automatic drop_late(input longint before_cycle);
+    while (ref_data.size() > 0 && ref_cycle[0] < before_cycle) begin
+      void'(ref_data.pop_front());
+      void'(ref_user.pop_front());
+      void'(ref_last.pop_front());
+      void'(ref_cycle.pop_front());
+    end
+  endtask
+
   // AXI DRIVER QUEUES
   int aw_id[$];
   int aw_addr[$];
@@ -593,8 +604,10 @@ module bnq_tc_tb;
       if (pwrite) begin
         expected = 0;
         expected_err = bnq_tc_apb_write(model, cycle, int'(paddr), int'(pwdata));
-        if (paddr == BNQ_REG_CTRL && pwdata[BNQ_CTRL_DP_RESET] && expected_err == 0)
+        if (paddr == BNQ_REG_CTRL && pwdata[BNQ_CTRL_DP_RESET] && expected_err == 0) begin
           drop_expected(cycle + 1);
+          if (allow_late) drop_late(cycle);
+        end
       end else begin
         expected_err = bnq_tc_apb_read(model, cycle, int'(paddr), expected);
       end

@@ -209,18 +209,19 @@ always @(posedge clk) begin
   end
 end
 
-task automatic stream_beats(input int beats, input int gap);
+task automatic stream_beats(input int beats, input int gap, input bit first_sof = 1'b1,
+                            input int first_beat = 0);
   for (int b = 0; b < beats; b++) begin
     bit [255:0] w;
     if (b > 0 && gap > 1) begin
       s_axis_tvalid = 1'b0;
       repeat (gap - 1) step();
     end
-    if (capture != null) bnq_tc_src_beat(capture, b % 16, w);
+    if (capture != null) bnq_tc_src_beat(capture, (first_beat + b) % 16, w);
     else w = '0;
     s_axis_tvalid = 1'b1;
     s_axis_tdata  = w;
-    s_axis_tuser  = b == 0;
+    s_axis_tuser  = first_sof && b == 0;
     s_axis_tlast  = b == beats - 1;
     do @(negedge clk); while (!(rst_n === 1'b1 && s_axis_tready === 1'b1));
     step();
@@ -830,9 +831,11 @@ task automatic test_regs();
   queue_read(3, PlayBase, 255, 3, BNQ_AXI_INCR);
   repeat (10) step();
 
-  // the start sees the TC_LEN of its own 64-bit write
+  // the start sees the TC_LEN of its own 64-bit write; twenty passes keep the
+  // run going past the register reads queued behind the slow read, so that
+  // its end can still be timed
   reg_write(BNQ_TC_REG_LEN, 2049);
-  reg_write_strb(BNQ_TC_REG_CTRL, {32'd64, 32'(ctrl_value(1'b1, 1'b1, 1'b0, 2))}, 8'hFF);
+  reg_write_strb(BNQ_TC_REG_CTRL, {32'd64, 32'(ctrl_value(1'b1, 1'b1, 1'b0, 20))}, 8'hFF);
   value = bnq_tc_reg(model, BNQ_TC_REG_STATUS);
   if (!value[BNQ_TC_STATUS_RUNNING]) fail("the model refused the start");
 
@@ -878,6 +881,10 @@ task automatic test_random_start();
 endtask
 
 // PACE FROM THE ENGINE
+// ERR.CMT_RANGE, CMT_BUDGET and CMT_BUSY. ERR.LATE is left out, because the
+// held outputs of an aborted run are late and the model does not time them.
+localparam int CommitErrors = 32'h1C;
+
 // Lands a commit of another mode with beats on the stream ports, one in four
 // clocks, which stays above every mode's minimum source rate.
 task automatic commit_mode(input int rate, input int outp_shift);
@@ -885,8 +892,8 @@ task automatic commit_mode(input int rate, input int outp_shift);
   apb_write(BNQ_REG_MODE, rate);
   apb_write(BNQ_REG_OUTP, outp_shift);
   apb_write(BNQ_REG_COMMIT, 1);
-  apb_read(BNQ_REG_ERR, -1, value);
-  if (value != 0) fail($sformatf("engine ERR 0x%h after the commit", value));
+  apb_read(BNQ_REG_ERR, CommitErrors, value);
+  if ((value & CommitErrors) != 0) fail($sformatf("engine ERR 0x%h after the commit", value));
 endtask
 
 task automatic wait_engine_idle();
@@ -985,14 +992,15 @@ task automatic test_commit_keep();
   finish_test(total);
 endtask
 
-// Datapath reset after an aborted run, which drops the beats the run left open.
-task automatic dp_reset_after_abort();
-  repeat (200) step();
-  apb_write(BNQ_REG_CTRL, (1 << BNQ_CTRL_ENABLE) | (1 << BNQ_CTRL_DP_RESET));
-  repeat (5) step();
-  apb_write(BNQ_REG_CTRL, 1 << BNQ_CTRL_ENABLE);
-  repeat (300) step();
+// An aborted run leaves the engine's stream open. Beats on the stream ports
+// end it with an honoured tlast, so that the outputs held for it leave, late.
+// They go on from beat 1 of the capture, which follows the last played beat.
+task automatic close_stream_after_abort();
+  repeat (50) step();
+  stream_beats(20, 4, 1'b0, 1);
+  repeat (400) step();
 endtask
+
 
 // Output beats taken before a rate change lands on the first beat of pass 2:
 // those that leave by the cycle of that beat.
@@ -1010,13 +1018,17 @@ task automatic test_commit_rate();
   int value;
   full_rate_axi();
   load_capture(CommitLen, 20.0, -1, 0.0, 0.0);
-  load_reference(CommitLen, 0, 0, 0, 0, 0, win);
   random_axi();
   engine_setup(from_rate[0], CprDefault, 16'h1C00);
   for (int round = 0; round < 2; round++) begin
     bit compare_on = round == 1;
     int gap = rate_gap(from_rate[round]);
     int taken = taken_before_landing(CommitLen, gap);
+    // the capture of round 0 writes over the reference, and the words it
+    // leaves show that no beat after the abort was stored
+    full_rate_axi();
+    load_reference(CommitLen, 0, 0, 0, 0, 0, win);
+    random_axi();
     wait_engine_idle();
     start_run(CommitLen, loops, from_rate[round], !compare_on, compare_on, 4 * win, SliceQpsk);
     wait_beat(40, gap);
@@ -1034,7 +1046,7 @@ task automatic test_commit_rate();
     if (compare_on) read_words(MemPlay, 0, 40);
     else read_words(MemCapt, 0, taken + 8);
     random_axi();
-    dp_reset_after_abort();
+    close_stream_after_abort();
     allow_late = 1'b0;
   end
 
@@ -1066,7 +1078,7 @@ task automatic test_commit_pending();
   if (bnq_tc_played(model) != 1) fail($sformatf("the model played %0d beats, the test expects 1", bnq_tc_played(model)));
   read_all_regs();
   expect_model(BNQ_TC_REG_CAPT, 0, "TC_CAPT");
-  dp_reset_after_abort();
+  close_stream_after_abort();
   allow_late = 1'b0;
 
   // the same rate: the run goes on with the new settings from its first beat
