@@ -63,7 +63,7 @@ int bnq_tc_running(void *h, long long *done_cycle);
 long long bnq_tc_played(void *h);
 long long bnq_tc_first_beat(void *h);
 void bnq_tc_fall(void *h, long long *first, long long *last);
-void bnq_tc_ports(void *h, long long cycle, int rready, int mode_rate);
+void bnq_tc_ports(void *h, long long cycle, int rready, int mode_rate, int tready_port);
 long long bnq_tc_sampled(void *h);
 long long bnq_tc_timed_beats(void *h);
 int bnq_tc_run_rate(void *h);

@@ -122,6 +122,7 @@ typedef struct {
 
   long long rready_low; /* last cycle with rready low */
   long long rate_fail;  /* last cycle with a wrong mode_rate */
+  long long tready_fail;
   long long sampled;    /* cycle sampled by the last register beat checked, -1 for a range */
   long timed_beats;
 
@@ -368,6 +369,7 @@ void *bnq_tc_new(void) {
   m->abort_alt = -1;
   m->rready_low = -1;
   m->rate_fail = -2;
+  m->tready_fail = -2;
   m->sampled = -1;
   regs_reset(m);
   hist_push(m, 0);
@@ -837,10 +839,16 @@ void bnq_tc_fall(void *h, long long *first, long long *last) {
   }
 }
 
-/* Ports seen in a cycle: rready, and mode_rate against the epoch in force. */
-void bnq_tc_ports(void *h, long long cycle, int rready, int mode_rate) {
+/* Ports seen in a cycle: rready, mode_rate against the epoch in force, and
+   s_axis_tready, which is low while a run is running. */
+void bnq_tc_ports(void *h, long long cycle, int rready, int mode_rate, int tready_port) {
   tc_model *m = h;
+  const tc_run *r = &m->run;
   if (!rready) m->rready_low = cycle;
+  if (tready_port && m->r.running && cycle > r->start + WRITE_TOL + 1 && (r->fall < 0 || cycle < r->fall) &&
+      m->tready_fail != cycle - 1)
+    tc_fail(m, "s_axis_tready high in cycle %lld during the run started in cycle %lld", cycle, r->start);
+  m->tready_fail = tready_port && m->r.running ? cycle : -2;
   int want = rate_at(m, cycle);
   if (mode_rate != want && m->rate_fail != cycle - 1)
     tc_fail(m, "mode_rate %d in cycle %lld, expected %d", mode_rate, cycle, want);

@@ -96,7 +96,8 @@ module bnq_tc_tb;
     input chandle h,
     input longint cycle,
     input int rready,
-    input int mode_rate
+    input int mode_rate,
+    input int tready_port
   );
   import "DPI-C" function longint bnq_tc_sampled(input chandle h);
   import "DPI-C" function longint bnq_tc_timed_beats(input chandle h);
@@ -518,7 +519,7 @@ module bnq_tc_tb;
 
     bnq_tc_step(model, cycle);
     if ($isunknown(mode_rate)) fail("unknown value on mode_rate");
-    bnq_tc_ports(model, cycle, int'(s_axi_rready), int'(mode_rate));
+    bnq_tc_ports(model, cycle, int'(s_axi_rready), int'(mode_rate), int'(s_axis_tready));
 
     // AXI
     if (axi_trace) begin

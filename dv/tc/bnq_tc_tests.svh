@@ -123,8 +123,9 @@ task automatic timed_fall(input longint fall, input bit aborted, input bit rate_
   if (!seen_before || !seen_at)
     fail($sformatf("the status beats sampled cycles %0d to %0d, not both %0d and %0d", blocking_rsample[0],
                    blocking_rsample[TimedBeats-1], fall - 1, fall));
-  $display("run over in cycle %0d (%s), TC_STATUS sampled in cycles %0d to %0d", fall,
-           aborted ? "aborted" : "done", blocking_rsample[0], blocking_rsample[TimedBeats-1]);
+  $display("run over in cycle %0d (%s), first beat played in cycle %0d, TC_STATUS sampled in cycles %0d to %0d",
+           fall, aborted ? "aborted" : "done", bnq_tc_first_beat(model), blocking_rsample[0],
+           blocking_rsample[TimedBeats-1]);
   blocking_rdata.delete();
   blocking_rresp.delete();
   blocking_rsample.delete();
@@ -178,6 +179,7 @@ task automatic start_run(input int len, input int loops, input int rate, input b
   reg_write(BNQ_TC_REG_SKIP, skip);
   reg_write(BNQ_TC_REG_SLICE, slice);
   reg_write(BNQ_TC_REG_CTRL, ctrl_value(1'b1, capture_on, compare_on, loops));
+  $display("run started by the write answered in cycle %0d", cycle);
   if ((bnq_tc_reg(model, BNQ_TC_REG_STATUS) & 1) == 0)
     fail("the model refused a start the test means to be legal");
   else if (bnq_tc_run_rate(model) != rate)
