@@ -280,6 +280,7 @@ module bnq_tc_tb;
   bit allow_late;
   int late_slack;  // cycles a late beat may take when allow_late is set
   bit rst_seen;
+  longint dp_reset_cycle = -1;  // last datapath reset set while late outputs were allowed
   longint rst_release;  // cycle in which rst_n was first seen high again
 
   initial begin
@@ -321,6 +322,8 @@ module bnq_tc_tb;
     while (bnq_tc_out(
         model, data, user, last, release_cycle
     ) != 0) begin
+      // an output held past a datapath reset is finished in its drain and never leaves
+      if (dp_reset_cycle >= 0 && release_cycle <= dp_reset_cycle && cycle > dp_reset_cycle) continue;
       ref_data.push_back(data);
       ref_user.push_back(user);
       ref_last.push_back(last);
@@ -607,7 +610,10 @@ module bnq_tc_tb;
         expected_err = bnq_tc_apb_write(model, cycle, int'(paddr), int'(pwdata));
         if (paddr == BNQ_REG_CTRL && pwdata[BNQ_CTRL_DP_RESET] && expected_err == 0) begin
           drop_expected(cycle + 1);
-          if (allow_late) drop_late(cycle);
+          if (allow_late) begin
+            drop_late(cycle);
+            dp_reset_cycle = cycle;
+          end
         end
       end else begin
         expected_err = bnq_tc_apb_read(model, cycle, int'(paddr), expected);

@@ -997,8 +997,18 @@ endtask
 // An aborted run leaves the engine's stream open. Beats on the stream ports
 // end it with an honoured tlast, so that the outputs held for it leave, late.
 // They go on from beat 1 of the capture, which follows the last played beat.
+// With +DP_RESET_AFTER_ABORT a datapath reset discards the open stream
+// instead, as software does before a measured run.
 task automatic close_stream_after_abort();
   repeat (50) step();
+  if ($test$plusargs("DP_RESET_AFTER_ABORT")) begin
+    repeat (150) step();
+    apb_write(BNQ_REG_CTRL, (1 << BNQ_CTRL_ENABLE) | (1 << BNQ_CTRL_DP_RESET));
+    repeat (5) step();
+    apb_write(BNQ_REG_CTRL, 1 << BNQ_CTRL_ENABLE);
+    repeat (300) step();
+    return;
+  end
   stream_beats(20, 4, 1'b0, 1);
   repeat (400) step();
 endtask

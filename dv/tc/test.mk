@@ -6,10 +6,10 @@ TC_C := $(sort $(wildcard dv/model/bnq_model*.c)) dv/model/bnq_channel.c dv/tc/b
 TOP_TESTS += tc_axi_bursts tc_axi_raw tc_axi_errors tc_axi_rate tc_play_m4 tc_play_m2 tc_play_m1 tc_cmp_clean \
 	tc_cmp_rot tc_cmp_loop tc_cmp_slip tc_rst_n tc_rst_dp tc_rst_enable tc_rst_abort tc_regs \
 	tc_random_start tc_axi_hold_w tc_axi_wrap tc_axi_strobes tc_pace_m4 tc_pace_m2 tc_pace_m1 \
-	tc_commit_keep tc_commit_rate tc_commit_pending
+	tc_commit_keep tc_commit_rate tc_commit_pending tc_commit_pending_dp
 
-# The design writes the bytes of strobes outside a narrow beat's lanes (see the known issues).
-KNOWN_FAIL += tc_axi_strobes
+# The carrier recovery's bound checker fires at a datapath reset one beat into a new epoch (see the known issues).
+KNOWN_FAIL += tc_commit_pending_dp
 
 # AXI SLAVE
 tc_axi_bursts:
@@ -64,6 +64,10 @@ tc_commit_rate:
 
 tc_commit_pending:
 	$(call sim_test,$@,$(TC_F),$(TC_C),bnq_tc_tb,163,+TEST=commit_pending $(TC_PLUSARGS),)
+
+# The same with a datapath reset after the abort in place of beats on the stream ports.
+tc_commit_pending_dp:
+	$(call sim_test,$@,$(TC_F),$(TC_C),bnq_tc_tb,164,+TEST=commit_pending +DP_RESET_AFTER_ABORT $(TC_PLUSARGS),)
 
 # COMPARE
 tc_cmp_clean:
