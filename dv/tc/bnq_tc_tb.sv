@@ -87,6 +87,22 @@ module bnq_tc_tb;
     output longint done_cycle
   );
   import "DPI-C" function longint bnq_tc_first_beat(input chandle h);
+  import "DPI-C" function void bnq_tc_fall(
+    input chandle h,
+    output longint first,
+    output longint last
+  );
+  import "DPI-C" function void bnq_tc_ports(
+    input chandle h,
+    input longint cycle,
+    input int rready,
+    input int mode_rate,
+    input int tready_port
+  );
+  import "DPI-C" function longint bnq_tc_sampled(input chandle h);
+  import "DPI-C" function longint bnq_tc_timed_beats(input chandle h);
+  import "DPI-C" function int bnq_tc_run_rate(input chandle h);
+  import "DPI-C" function longint bnq_tc_dropped(input chandle h);
   import "DPI-C" function longint bnq_tc_played(input chandle h);
   import "DPI-C" function int bnq_tc_beat_addr(
     input int addr,
@@ -168,6 +184,7 @@ module bnq_tc_tb;
   logic pready;
   logic pslverr;
   logic irq;
+  logic [1:0] mode_rate;
   logic [3:0] s_axi_awid;
   logic [19:0] s_axi_awaddr;
   logic [7:0] s_axi_awlen;
@@ -219,6 +236,7 @@ module bnq_tc_tb;
       .pready       (pready),
       .pslverr      (pslverr),
       .irq          (irq),
+      .mode_rate    (mode_rate),
       .s_axi_awid   (s_axi_awid),
       .s_axi_awaddr (s_axi_awaddr),
       .s_axi_awlen  (s_axi_awlen),
@@ -262,6 +280,7 @@ module bnq_tc_tb;
   bit allow_late;
   int late_slack;  // cycles a late beat may take when allow_late is set
   bit rst_seen;
+  longint dp_reset_cycle = -1;  // last datapath reset set while late outputs were allowed
   longint rst_release;  // cycle in which rst_n was first seen high again
 
   initial begin
@@ -303,6 +322,8 @@ module bnq_tc_tb;
     while (bnq_tc_out(
         model, data, user, last, release_cycle
     ) != 0) begin
+      // an output held past a datapath reset is finished in its drain and never leaves
+      if (dp_reset_cycle >= 0 && release_cycle <= dp_reset_cycle && cycle > dp_reset_cycle) continue;
       ref_data.push_back(data);
       ref_user.push_back(user);
       ref_last.push_back(last);
@@ -368,6 +389,17 @@ module bnq_tc_tb;
     end
   endtask
 
+  // The datapath reset finishes the beats in flight without letting their
+  // outputs leave, so a late beat still held then is lost as well.
+  task automatic drop_late(input longint before_cycle);
+    while (ref_data.size() > 0 && ref_cycle[0] < before_cycle) begin
+      void'(ref_data.pop_front());
+      void'(ref_user.pop_front());
+      void'(ref_last.pop_front());
+      void'(ref_cycle.pop_front());
+    end
+  endtask
+
   // AXI DRIVER QUEUES
   int aw_id[$];
   int aw_addr[$];
@@ -398,6 +430,8 @@ module bnq_tc_tb;
   int blocking_bresp[$];
   bit [63:0] blocking_rdata[$];
   int blocking_rresp[$];
+  longint blocking_rsample[$];  // cycle each register beat sampled, -1 for a range
+  longint r_beats_seen;
   longint first_aw_cycle;
   longint last_w_cycle;
   longint first_ar_cycle;
@@ -487,6 +521,8 @@ module bnq_tc_tb;
       fail("unknown value on a control output");
 
     bnq_tc_step(model, cycle);
+    if ($isunknown(mode_rate)) fail("unknown value on mode_rate");
+    bnq_tc_ports(model, cycle, int'(s_axi_rready), int'(mode_rate), int'(s_axis_tready));
 
     // AXI
     if (axi_trace) begin
@@ -551,10 +587,12 @@ module bnq_tc_tb;
         int known = bnq_tc_r(model, cycle, int'(s_axi_rid), s_axi_rdata, int'(s_axi_rresp),
                              int'(s_axi_rlast));
         r_resp_count[s_axi_rresp]++;
+        r_beats_seen++;
         if (s_axi_rlast && known >= 0) r_last_seen++;
         if (s_axi_rid == BlockingId && known >= 0) begin
           blocking_rdata.push_back(s_axi_rdata);
           blocking_rresp.push_back(int'(s_axi_rresp));
+          blocking_rsample.push_back(bnq_tc_sampled(model));
         end
         last_r_cycle  = cycle;
         last_activity = cycle;
@@ -570,8 +608,13 @@ module bnq_tc_tb;
       if (pwrite) begin
         expected = 0;
         expected_err = bnq_tc_apb_write(model, cycle, int'(paddr), int'(pwdata));
-        if (paddr == BNQ_REG_CTRL && pwdata[BNQ_CTRL_DP_RESET] && expected_err == 0)
+        if (paddr == BNQ_REG_CTRL && pwdata[BNQ_CTRL_DP_RESET] && expected_err == 0) begin
           drop_expected(cycle + 1);
+          if (allow_late) begin
+            drop_late(cycle);
+            dp_reset_cycle = cycle;
+          end
+        end
       end else begin
         expected_err = bnq_tc_apb_read(model, cycle, int'(paddr), expected);
       end

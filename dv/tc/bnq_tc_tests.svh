@@ -5,6 +5,8 @@ localparam int SliceQpsk = 5;  // DEC_SHIFT 7 less OUTP.SHIFT 2
 
 chandle capture;
 
+// The commit lands on a short stream on the stream ports, so that mode_rate
+// shows the mode before the first run.
 task automatic engine_setup(input int rate, input int cpr, input int slip_thr);
   int value;
   apb_write(BNQ_REG_MODE, rate);
@@ -15,11 +17,13 @@ task automatic engine_setup(input int rate, input int cpr, input int slip_thr);
   apb_read(BNQ_REG_ERR, -1, value);
   if (value != 0) fail($sformatf("engine ERR 0x%h after the commit", value));
   apb_write(BNQ_REG_CTRL, 1 << BNQ_CTRL_ENABLE);
+  stream_beats(20, 4);
+  repeat (200) step();
 endtask
 
 function automatic int ctrl_value(input bit run, input bit capture_on, input bit compare_on,
-                                  input int rate, input int loops);
-  return int'(run) | (int'(capture_on) << 1) | (int'(compare_on) << 2) | (rate << 4) | (loops << 8);
+                                  input int loops);
+  return int'(run) | (int'(capture_on) << 1) | (int'(compare_on) << 2) | (loops << 8);
 endfunction
 
 function automatic int rate_gap(input int rate);
@@ -61,43 +65,125 @@ task automatic load_reference(input int beats, input int rot_x, input int rot_y,
   load_words(MemCapt, 0, words);
 endtask
 
-// Polls TC_STATUS until the run is over, back to back from shortly before the
-// cycle the model ends it; the model checks every read.
-task automatic wait_run(input int limit);
-  int value;
-  longint start = cycle;
-  longint done_cycle;
+// TIMED STATUS READS
+localparam int TimedBeats = 16;
+localparam int ReadIssue = 2;  // AR handshake to the first beat on an idle read channel
+
+// A FIXED burst of TC_STATUS on an idle read channel with rready held high, so
+// that beat k samples cycle a+2+k. It is placed so that its beats sample the
+// cycles around fall, and the test checks that RUNNING is high in cycle fall-1
+// and low with DONE or ABORTED in cycle fall. The model checks every beat.
+task automatic timed_fall(input longint fall, input bit aborted, input bit rate_change);
   int delay_max = axi_delay_max;
   int ready_pct = rready_pct;
-  do begin
-    void'(bnq_tc_running(model, done_cycle));
-    if (done_cycle < 0 || cycle < done_cycle - 64) begin
-      repeat ($urandom_range(20, 60)) step();
-    end else begin
-      axi_delay_max = 0;
-      rready_pct = 100;
-    end
-    reg_read(BNQ_TC_REG_STATUS, value);
-    if (cycle - start > limit) begin
-      fail("the run never ended");
+  longint timed_before;
+  bit seen_before = 1'b0;
+  bit seen_at = 1'b0;
+  while (ar_addr.size() > 0 || r_last_seen < ar_issued || aw_addr.size() > 0 || b_seen < aw_issued) step();
+  axi_delay_max = 0;
+  rready_pct = 100;
+  s_axi_rready = 1'b1;
+  if (cycle > fall - ReadIssue - 1) begin
+    fail($sformatf("the status read for cycle %0d cannot be placed from cycle %0d", fall, cycle));
+    return;
+  end
+  while (cycle < fall - ReadIssue - TimedBeats / 2) step();
+  blocking_rdata.delete();
+  blocking_rresp.delete();
+  blocking_rsample.delete();
+  timed_before = bnq_tc_timed_beats(model);
+  queue_read(BlockingId, RegBase + BNQ_TC_REG_STATUS - 4, TimedBeats - 1, 3, BNQ_AXI_FIXED);
+  while (blocking_rdata.size() < TimedBeats) begin
+    step();
+    if (cycle > fall + 1000) begin
+      fail("the timed status read never finished");
       return;
     end
-  end while (value[BNQ_TC_STATUS_RUNNING]);
+  end
   axi_delay_max = delay_max;
   rready_pct = ready_pct;
-  if (bnq_tc_running(model, done_cycle) != 0) fail("the model still runs after RUNNING fell");
-  $display("run over: RUNNING read low in the read answered in cycle %0d, the model ended it in %0d",
-           last_r_cycle, done_cycle);
+  if (bnq_tc_timed_beats(model) - timed_before != TimedBeats)
+    fail($sformatf("only %0d of %0d status beats sampled a known cycle",
+                   bnq_tc_timed_beats(model) - timed_before, TimedBeats));
+  for (int k = 0; k < TimedBeats; k++) begin
+    bit [31:0] value = blocking_rdata[k][63:32];
+    if (blocking_rsample[k] == fall - 1) begin
+      seen_before = 1'b1;
+      if (!value[BNQ_TC_STATUS_RUNNING])
+        fail($sformatf("RUNNING low in cycle %0d, the run ends in cycle %0d", fall - 1, fall));
+    end
+    if (blocking_rsample[k] == fall) begin
+      seen_at = 1'b1;
+      if (value[BNQ_TC_STATUS_RUNNING] || value[BNQ_TC_STATUS_DONE] != !aborted ||
+          value[BNQ_TC_STATUS_ABORTED] != aborted || value[BNQ_TC_STATUS_RATE_CHANGE] != rate_change)
+        fail($sformatf("TC_STATUS 0x%h in cycle %0d, expected the run over with ABORTED %0d RATE_CHANGE %0d",
+                       value, fall, aborted, rate_change));
+    end
+  end
+  if (!seen_before || !seen_at)
+    fail($sformatf("the status beats sampled cycles %0d to %0d, not both %0d and %0d", blocking_rsample[0],
+                   blocking_rsample[TimedBeats-1], fall - 1, fall));
+  $display("run over in cycle %0d (%s), first beat played in cycle %0d, TC_STATUS sampled in cycles %0d to %0d",
+           fall, aborted ? "aborted" : "done", bnq_tc_first_beat(model), blocking_rsample[0],
+           blocking_rsample[TimedBeats-1]);
+  blocking_rdata.delete();
+  blocking_rresp.delete();
+  blocking_rsample.delete();
 endtask
 
+// The cycle in which RUNNING falls once the model knows it exactly.
+task automatic fall_cycle(input int limit, output longint fall);
+  longint first;
+  longint last;
+  longint start = cycle;
+  longint next_poll = cycle + $urandom_range(20, 60);
+  int value;
+  forever begin
+    bnq_tc_fall(model, first, last);
+    if (first >= 0 && first == last) break;
+    if (cycle - start > limit) begin
+      fail("the run never ended");
+      fall = -1;
+      return;
+    end
+
+    // random polls well before the end
+    if (cycle >= next_poll && (first < 0 || cycle < first - 80)) begin
+      reg_read(BNQ_TC_REG_STATUS, value);
+      next_poll = cycle + $urandom_range(20, 60);
+    end else begin
+      step();
+    end
+  end
+  fall = first;
+endtask
+
+// Waits for the end of a run and checks the cycle of DONE or ABORTED exactly.
+task automatic wait_end(input int limit, input bit aborted, input bit rate_change);
+  longint fall;
+  longint done_cycle;
+  fall_cycle(limit, fall);
+  if (fall < 0) return;
+  timed_fall(fall, aborted, rate_change);
+  if (bnq_tc_running(model, done_cycle) != 0) fail("the model still runs after RUNNING fell");
+endtask
+
+task automatic wait_run(input int limit);
+  wait_end(limit, 1'b0, 1'b0);
+endtask
+
+// The pace comes from the engine's mode; rate is the mode the test set up.
 task automatic start_run(input int len, input int loops, input int rate, input bit capture_on,
                          input bit compare_on, input int skip, input int slice);
   reg_write(BNQ_TC_REG_LEN, len);
   reg_write(BNQ_TC_REG_SKIP, skip);
   reg_write(BNQ_TC_REG_SLICE, slice);
-  reg_write(BNQ_TC_REG_CTRL, ctrl_value(1'b1, capture_on, compare_on, rate, loops));
+  reg_write(BNQ_TC_REG_CTRL, ctrl_value(1'b1, capture_on, compare_on, loops));
+  $display("run started by the write answered in cycle %0d", cycle);
   if ((bnq_tc_reg(model, BNQ_TC_REG_STATUS) & 1) == 0)
     fail("the model refused a start the test means to be legal");
+  else if (bnq_tc_run_rate(model) != rate)
+    fail($sformatf("the model paces the run by mode %0d, the test set up %0d", bnq_tc_run_rate(model), rate));
 endtask
 
 // Reads every test-chip register; the model checks each one.
@@ -125,17 +211,19 @@ always @(posedge clk) begin
   end
 end
 
-task automatic stream_beats(input int beats, input int gap);
+task automatic stream_beats(input int beats, input int gap, input bit first_sof = 1'b1,
+                            input int first_beat = 0);
   for (int b = 0; b < beats; b++) begin
     bit [255:0] w;
     if (b > 0 && gap > 1) begin
       s_axis_tvalid = 1'b0;
       repeat (gap - 1) step();
     end
-    bnq_tc_src_beat(capture, b % 16, w);
+    if (capture != null) bnq_tc_src_beat(capture, (first_beat + b) % 16, w);
+    else w = '0;
     s_axis_tvalid = 1'b1;
     s_axis_tdata  = w;
-    s_axis_tuser  = b == 0;
+    s_axis_tuser  = first_sof && b == 0;
     s_axis_tlast  = b == beats - 1;
     do @(negedge clk); while (!(rst_n === 1'b1 && s_axis_tready === 1'b1));
     step();
@@ -599,6 +687,16 @@ task automatic wait_played(input int beats);
   while (cycle < first + beats) step();
 endtask
 
+// ABORTED checked in its exact cycle right after the abort
+task automatic aborted_run();
+  int value;
+  full_rate_axi();
+  wait_end(2000, 1'b1, 1'b0);
+  value = bnq_tc_reg(model, BNQ_TC_REG_STATUS);
+  if (!value[BNQ_TC_STATUS_ABORTED]) fail("the model did not abort the run");
+  random_axi();
+endtask
+
 task automatic test_rst(input int kind);
   longint ended;
   int value;
@@ -629,6 +727,7 @@ task automatic test_rst(input int kind);
       1: begin
         // datapath reset
         apb_write(BNQ_REG_CTRL, (1 << BNQ_CTRL_ENABLE) | (1 << BNQ_CTRL_DP_RESET));
+        aborted_run();
         repeat (5) step();
         apb_idle_max = 0;
         apb_write(BNQ_REG_CTRL, 1 << BNQ_CTRL_ENABLE);
@@ -639,6 +738,7 @@ task automatic test_rst(input int kind);
       2: begin
         // CTRL.ENABLE cleared
         apb_write(BNQ_REG_CTRL, 0);
+        aborted_run();
         repeat (5) step();
         apb_idle_max = 0;
         apb_write(BNQ_REG_CTRL, 1 << BNQ_CTRL_ENABLE);
@@ -648,24 +748,14 @@ task automatic test_rst(input int kind);
       end
       default: begin
         // RUN cleared
-        reg_write(BNQ_TC_REG_CTRL, ctrl_value(1'b0, 1'b1, 1'b0, BNQ_RATE_4, 2));
+        full_rate_axi();
+        reg_write(BNQ_TC_REG_CTRL, ctrl_value(1'b0, 1'b1, 1'b0, 2));
+        aborted_run();
         ended = cycle;
         access_after_reset(ended);
       end
     endcase
-    if (kind != 0) begin
-      int polls = 0;
-      full_rate_axi();
-      do begin
-        reg_read(BNQ_TC_REG_STATUS, value);
-        polls++;
-      end while (value[BNQ_TC_STATUS_RUNNING] && polls < 100);
-      $display("abort: RUNNING read low in the read answered in cycle %0d, %0d cycles after the reset ended",
-               last_r_cycle, last_r_cycle - ended);
-      value = bnq_tc_reg(model, BNQ_TC_REG_STATUS);
-      if (!value[BNQ_TC_STATUS_ABORTED]) fail("the model did not abort the run");
-      random_axi();
-    end
+
     repeat (300) step();
     read_all_regs();
     if (!compare_on) read_words(MemCapt, 0, 40);
@@ -710,33 +800,31 @@ task automatic test_regs();
   reg_write(BNQ_TC_REG_SKIP, 0);
   reg_write(BNQ_TC_REG_SLICE, SliceQpsk);
   reg_write(BNQ_TC_REG_LEN, 64);
-  reg_write(BNQ_TC_REG_CTRL, ctrl_value(1'b1, 1'b1, 1'b0, BNQ_RATE_4, 1));
+  reg_write(BNQ_TC_REG_CTRL, ctrl_value(1'b1, 1'b1, 1'b0, 1));
   expect_refused("s_axis_tready low");
   engine_setup(BNQ_RATE_4, CprDefault, 16'h1C00);
   reg_write(BNQ_TC_REG_LEN, 15);
-  reg_write(BNQ_TC_REG_CTRL, ctrl_value(1'b1, 1'b1, 1'b0, BNQ_RATE_4, 1));
+  reg_write(BNQ_TC_REG_CTRL, ctrl_value(1'b1, 1'b1, 1'b0, 1));
   expect_refused("TC_LEN 15");
   reg_write(BNQ_TC_REG_LEN, 2049);
-  reg_write(BNQ_TC_REG_CTRL, ctrl_value(1'b1, 1'b1, 1'b0, BNQ_RATE_4, 1));
+  reg_write(BNQ_TC_REG_CTRL, ctrl_value(1'b1, 1'b1, 1'b0, 1));
   expect_refused("TC_LEN 2049");
   reg_write(BNQ_TC_REG_LEN, 64);
-  reg_write(BNQ_TC_REG_CTRL, ctrl_value(1'b1, 1'b1, 1'b0, BNQ_RATE_4, 0));
+  reg_write(BNQ_TC_REG_CTRL, ctrl_value(1'b1, 1'b1, 1'b0, 0));
   expect_refused("LOOPS 0");
-  reg_write(BNQ_TC_REG_CTRL, ctrl_value(1'b1, 1'b1, 1'b0, 3, 1));
-  expect_refused("RATE 3");
-  reg_write(BNQ_TC_REG_CTRL, ctrl_value(1'b1, 1'b1, 1'b1, BNQ_RATE_4, 1));
+  reg_write(BNQ_TC_REG_CTRL, ctrl_value(1'b1, 1'b1, 1'b1, 1));
   expect_refused("CAPTURE and COMPARE");
 
   // compare with a slicing unit or format out of range
   reg_write(BNQ_TC_REG_SLICE, 0);
-  reg_write(BNQ_TC_REG_CTRL, ctrl_value(1'b1, 1'b0, 1'b1, BNQ_RATE_2, 3));
+  reg_write(BNQ_TC_REG_CTRL, ctrl_value(1'b1, 1'b0, 1'b1, 3));
   expect_refused("TC_SLICE.SHIFT 0");
-  expect_model(BNQ_TC_REG_CTRL, ctrl_value(1'b0, 1'b0, 1'b1, BNQ_RATE_2, 3), "fields of a refused start");
+  expect_model(BNQ_TC_REG_CTRL, ctrl_value(1'b0, 1'b0, 1'b1, 3), "fields of a refused start");
   reg_write(BNQ_TC_REG_SLICE, 9);
-  reg_write(BNQ_TC_REG_CTRL, ctrl_value(1'b1, 1'b0, 1'b1, BNQ_RATE_4, 1));
+  reg_write(BNQ_TC_REG_CTRL, ctrl_value(1'b1, 1'b0, 1'b1, 1));
   expect_refused("TC_SLICE.SHIFT 9");
   reg_write(BNQ_TC_REG_SLICE, (3 << BNQ_TC_SLICE_FMT) | 4);
-  reg_write(BNQ_TC_REG_CTRL, ctrl_value(1'b1, 1'b0, 1'b1, BNQ_RATE_4, 1));
+  reg_write(BNQ_TC_REG_CTRL, ctrl_value(1'b1, 1'b0, 1'b1, 1));
   expect_refused("TC_SLICE.FMT 3");
   reg_write(BNQ_TC_REG_SLICE, SliceQpsk);
 
@@ -745,14 +833,16 @@ task automatic test_regs();
   queue_read(3, PlayBase, 255, 3, BNQ_AXI_INCR);
   repeat (10) step();
 
-  // the start sees the TC_LEN of its own 64-bit write
+  // the start sees the TC_LEN of its own 64-bit write; twenty passes keep the
+  // run going past the register reads queued behind the slow read, so that
+  // its end can still be timed
   reg_write(BNQ_TC_REG_LEN, 2049);
-  reg_write_strb(BNQ_TC_REG_CTRL, {32'd64, 32'(ctrl_value(1'b1, 1'b1, 1'b0, BNQ_RATE_4, 2))}, 8'hFF);
+  reg_write_strb(BNQ_TC_REG_CTRL, {32'd64, 32'(ctrl_value(1'b1, 1'b1, 1'b0, 20))}, 8'hFF);
   value = bnq_tc_reg(model, BNQ_TC_REG_STATUS);
   if (!value[BNQ_TC_STATUS_RUNNING]) fail("the model refused the start");
 
   // RUN clear without byte 0 neither aborts nor changes the run
-  reg_write_strb(BNQ_TC_REG_CTRL, {32'd64, 32'(ctrl_value(1'b0, 1'b0, 1'b1, BNQ_RATE_2, 5))}, 8'hFE);
+  reg_write_strb(BNQ_TC_REG_CTRL, {32'd64, 32'(ctrl_value(1'b0, 1'b0, 1'b1, 5))}, 8'hFE);
   value = bnq_tc_reg(model, BNQ_TC_REG_STATUS);
   if (!value[BNQ_TC_STATUS_RUNNING]) fail("the model aborted on a write without byte 0");
 
@@ -760,7 +850,7 @@ task automatic test_regs();
   reg_write(BNQ_TC_REG_LEN, 99);
   reg_write(BNQ_TC_REG_SKIP, 12);
   reg_write(BNQ_TC_REG_SLICE, 3);
-  reg_write(BNQ_TC_REG_CTRL, ctrl_value(1'b1, 1'b0, 1'b1, BNQ_RATE_2, 7));
+  reg_write(BNQ_TC_REG_CTRL, ctrl_value(1'b1, 1'b0, 1'b1, 7));
   read_all_regs();
   axi_wait_idle();
   random_axi();
@@ -769,8 +859,8 @@ task automatic test_regs();
   read_words(MemCapt, 0, 128);
 
   // a refused start after a finished run keeps DONE
-  reg_write(BNQ_TC_REG_CTRL, ctrl_value(1'b1, 1'b1, 1'b0, 3, 1));
-  expect_refused("RATE 3 after a run");
+  reg_write(BNQ_TC_REG_CTRL, ctrl_value(1'b1, 1'b1, 1'b0, 0));
+  expect_refused("LOOPS 0 after a run");
   finish_test(128);
 endtask
 
@@ -792,6 +882,406 @@ task automatic test_random_start();
   finish_test(768);
 endtask
 
+// PACE FROM THE ENGINE
+// ERR.CMT_RANGE, CMT_BUDGET and CMT_BUSY. ERR.LATE is left out, because the
+// held outputs of an aborted run are late and the model does not time them.
+localparam int CommitErrors = 32'h1C;
+
+// Lands a commit of another mode with beats on the stream ports, one in four
+// clocks, which stays above every mode's minimum source rate.
+task automatic commit_mode(input int rate, input int outp_shift);
+  int value;
+  apb_write(BNQ_REG_MODE, rate);
+  apb_write(BNQ_REG_OUTP, outp_shift);
+  apb_write(BNQ_REG_COMMIT, 1);
+  apb_read(BNQ_REG_ERR, CommitErrors, value);
+  if ((value & CommitErrors) != 0) fail($sformatf("engine ERR 0x%h after the commit", value));
+endtask
+
+task automatic wait_engine_idle();
+  int value;
+  int polls = 0;
+  do begin
+    repeat (20) step();
+    apb_read(BNQ_REG_STATUS, 0, value);
+    polls++;
+  end while (value[BNQ_STATUS_BUSY] && polls < 100);
+  if (value[BNQ_STATUS_BUSY]) fail("the engine stayed BUSY");
+endtask
+
+task automatic expect_mode_rate(input int rate, input string what);
+  if (mode_rate !== rate[1:0]) fail($sformatf("%s: mode_rate %0d, the test expects %0d", what, mode_rate, rate));
+endtask
+
+localparam int PaceLen = 128;
+localparam int PaceLoops = 2;
+
+task automatic test_pace(input int first_rate, input int second_rate);
+  int total = PaceLen * PaceLoops;
+  full_rate_axi();
+  load_capture(PaceLen, 20.0, -1, 0.0, 0.0);
+  random_axi();
+  engine_setup(first_rate, CprDefault, 16'h1C00);
+  expect_mode_rate(first_rate, "after the first commit");
+  for (int round = 0; round < 2; round++) begin
+    int rate = round == 0 ? first_rate : second_rate;
+    if (round == 1) begin
+      wait_engine_idle();
+      commit_mode(second_rate, 2);
+      stream_beats(40, 4);
+      repeat (300) step();
+      expect_mode_rate(second_rate, "after the landing on the stream ports");
+    end
+    start_run(PaceLen, PaceLoops, rate, 1'b1, 1'b0, 0, SliceQpsk);
+    wait_run(total * rate_gap(rate) + 2000);
+    read_all_regs();
+    expect_model(BNQ_TC_REG_CAPT, total, "TC_CAPT");
+    full_rate_axi();
+    read_words(MemCapt, 0, total);
+    random_axi();
+  end
+  finish_test(2 * total + 40);
+endtask
+
+// COMMITS DURING A RUN
+localparam int CommitLen = 256;
+
+// The model's epoch bit of the engine, read through APB.
+task automatic engine_epoch(output int epoch);
+  int value;
+  apb_read(BNQ_REG_STATUS, 1 << BNQ_STATUS_EPOCH, value);
+  epoch = value[BNQ_STATUS_EPOCH];
+endtask
+
+// Waits until played beat n of the run has gone by.
+task automatic wait_beat(input int n, input int gap);
+  longint first;
+  do step(); while (bnq_tc_first_beat(model) < 0);
+  first = bnq_tc_first_beat(model);
+  while (cycle < first + n * gap) step();
+endtask
+
+// Two commits that keep the rate land on the first beats of passes 2 and 3.
+task automatic test_commit_keep();
+  int loops = 3;
+  int rate = BNQ_RATE_2;
+  int gap = rate_gap(rate);
+  int total = CommitLen * loops;
+  int epoch_before;
+  int epoch_after;
+  full_rate_axi();
+  load_capture(CommitLen, 20.0, -1, 0.0, 0.0);
+  random_axi();
+  engine_setup(rate, CprDefault, 16'h1C00);
+  wait_engine_idle();
+  engine_epoch(epoch_before);
+  start_run(CommitLen, loops, rate, 1'b1, 1'b0, 0, SliceQpsk);
+  wait_beat(40, gap);
+  commit_mode(rate, 1);
+  wait_beat(CommitLen + 100, gap);
+  engine_epoch(epoch_after);
+  if (epoch_after == epoch_before) fail("the first commit did not land in pass 2");
+  wait_engine_idle();
+  commit_mode(rate, 3);
+  wait_run(total * gap + 2000);
+  engine_epoch(epoch_after);
+  if (epoch_after != epoch_before) fail("the second commit did not land in pass 3");
+  expect_mode_rate(rate, "after two commits that keep the rate");
+  read_all_regs();
+  expect_model(BNQ_TC_REG_CAPT, total, "TC_CAPT");
+  full_rate_axi();
+  read_words(MemCapt, 0, total);
+  finish_test(total);
+endtask
+
+// An aborted run leaves the engine's stream open. Beats on the stream ports
+// end it with an honoured tlast, so that the outputs held for it leave, late.
+// They go on from beat 1 of the capture, which follows the last played beat.
+// With +DP_RESET_AFTER_ABORT a datapath reset discards the open stream
+// instead, as software does before a measured run.
+task automatic close_stream_after_abort();
+  repeat (50) step();
+  if ($test$plusargs("DP_RESET_AFTER_ABORT")) begin
+    repeat (150) step();
+    apb_write(BNQ_REG_CTRL, (1 << BNQ_CTRL_ENABLE) | (1 << BNQ_CTRL_DP_RESET));
+    repeat (5) step();
+    apb_write(BNQ_REG_CTRL, 1 << BNQ_CTRL_ENABLE);
+    repeat (300) step();
+    return;
+  end
+  stream_beats(20, 4, 1'b0, 1);
+  repeat (400) step();
+endtask
+
+
+// Output beats taken before a rate change lands on the first beat of pass 2:
+// those that leave by the cycle of that beat.
+function automatic int taken_before_landing(input int len, input int gap);
+  return len - 128 / gap + 1;
+endfunction
+
+// A commit with another rate lands on the first beat of pass 2 and aborts the run.
+task automatic test_commit_rate();
+  int loops = 3;
+  int win = 16;
+  int from_rate[2] = '{BNQ_RATE_4, BNQ_RATE_2};
+  int to_rate[2] = '{BNQ_RATE_2, BNQ_RATE_4};
+  longint done_cycle;
+  int value;
+  full_rate_axi();
+  load_capture(CommitLen, 20.0, -1, 0.0, 0.0);
+  random_axi();
+  engine_setup(from_rate[0], CprDefault, 16'h1C00);
+  for (int round = 0; round < 2; round++) begin
+    bit compare_on = round == 1;
+    int gap = rate_gap(from_rate[round]);
+    int taken = taken_before_landing(CommitLen, gap);
+    // the capture of round 0 writes over the reference, and the words it
+    // leaves show that no beat after the abort was stored
+    full_rate_axi();
+    load_reference(CommitLen, 0, 0, 0, 0, 0, win);
+    random_axi();
+    wait_engine_idle();
+    start_run(CommitLen, loops, from_rate[round], !compare_on, compare_on, 4 * win, SliceQpsk);
+    wait_beat(40, gap);
+    commit_mode(to_rate[round], 2);
+    while (bnq_tc_running(model, done_cycle) != 0) step();
+    allow_late = 1'b1;
+    wait_end(CommitLen * gap, 1'b1, 1'b1);
+    expect_mode_rate(to_rate[round], "after the rate change");
+    if (bnq_tc_played(model) != CommitLen + 1)
+      fail($sformatf("the model played %0d beats, the test expects %0d", bnq_tc_played(model), CommitLen + 1));
+    read_all_regs();
+    if (compare_on) expect_errors(0, 0, 4 * (taken - win));
+    else expect_model(BNQ_TC_REG_CAPT, taken, "TC_CAPT");
+    full_rate_axi();
+    if (compare_on) read_words(MemPlay, 0, 40);
+    else read_words(MemCapt, 0, taken + 8);
+    random_axi();
+    close_stream_after_abort();
+    allow_late = 1'b0;
+  end
+
+  // a whole run in the new mode afterwards
+  start_run(CommitLen, 1, to_rate[1], 1'b0, 1'b1, 4 * win, SliceQpsk);
+  wait_run(CommitLen * 4 + 2000);
+  read_all_regs();
+  expect_errors(0, 0, 4 * (CommitLen - win));
+  finish_test(CommitLen);
+endtask
+
+// A commit pending at the start lands on the first played beat.
+task automatic test_commit_pending();
+  int len = 64;
+  int value;
+  full_rate_axi();
+  load_capture(len, 20.0, -1, 0.0, 0.0);
+  random_axi();
+  engine_setup(BNQ_RATE_4, CprDefault, 16'h1C00);
+  wait_engine_idle();
+
+  // another rate: the run is aborted after its first beat, and no beat is taken
+  commit_mode(BNQ_RATE_1, 2);
+  start_run(len, 2, BNQ_RATE_4, 1'b1, 1'b0, 0, SliceQpsk);
+  do step(); while (bnq_tc_first_beat(model) < 0);
+  allow_late = 1'b1;
+  wait_end(2000, 1'b1, 1'b1);
+  expect_mode_rate(BNQ_RATE_1, "after the pending commit landed");
+  if (bnq_tc_played(model) != 1) fail($sformatf("the model played %0d beats, the test expects 1", bnq_tc_played(model)));
+  read_all_regs();
+  expect_model(BNQ_TC_REG_CAPT, 0, "TC_CAPT");
+  close_stream_after_abort();
+  allow_late = 1'b0;
+
+  // the same rate: the run goes on with the new settings from its first beat
+  wait_engine_idle();
+  commit_mode(BNQ_RATE_1, 1);
+  start_run(len, 2, BNQ_RATE_1, 1'b1, 1'b0, 0, SliceQpsk);
+  wait_run(2 * len * 4 + 2000);
+  expect_mode_rate(BNQ_RATE_1, "after the pending commit that keeps the rate");
+  read_all_regs();
+  expect_model(BNQ_TC_REG_CAPT, 2 * len, "TC_CAPT");
+  full_rate_axi();
+  read_words(MemCapt, 0, 2 * len);
+  finish_test(2 * len);
+endtask
+
+// AXI: A MASTER THAT HOLDS WRITE DATA UNTIL THE READ OF THE SAME WORD RETURNS
+task automatic queue_aw(input int id, input int addr, input int len, input int size, input int burst);
+  aw_id.push_back(id);
+  aw_addr.push_back(addr);
+  aw_len.push_back(len);
+  aw_size.push_back(size);
+  aw_burst.push_back(burst);
+  aw_issued++;
+endtask
+
+task automatic queue_w(input int addr, input int len, input int size, input int burst,
+                       input bit [7:0] extra_strb);
+  for (int k = 0; k <= len; k++) begin
+    int a = bnq_tc_beat_addr(addr, len, size, burst, k);
+    w_data.push_back({$urandom, $urandom});
+    w_strb.push_back(beat_lanes(a, size) | extra_strb);
+    w_last.push_back(k == len);
+  end
+endtask
+
+localparam int HoldTimeout = 2000;
+
+task automatic test_axi_hold_w();
+  bit [255:0] words[$];
+  for (int i = 0; i < 128; i++) words.push_back({8{$urandom}});
+  full_rate_axi();
+  load_words(MemPlay, 0, words);
+  load_words(MemCapt, 0, words);
+  for (int round = 0; round < 2; round++) begin
+    if (round == 1) random_axi();
+    for (int i = 0; i < 48; i++) begin
+      int kind = i % 4;
+      int base = i % 2 ? CaptBase : PlayBase;
+      int word = 32 * $urandom_range(0, 63);
+      int size = $urandom_range(0, 3);
+      int len = kind == 3 ? $urandom_range(1, 7) : 0;
+      int waddr = base + word + 8 * $urandom_range(0, 3);
+      int raddr;
+      longint r_before = r_last_seen;
+      longint b_before = b_seen;
+      longint start;
+      waddr = waddr + ($urandom_range(0, 7) & ~((1 << size) - 1));
+      case (kind)
+        0: raddr = waddr;  // the same 64-bit lane
+        1: raddr = (waddr & ~31) + ((waddr + 8) & 24);  // another lane of the same memory word
+        2: begin  // a register
+          waddr = RegBase + BNQ_TC_REG_SKIP;
+          raddr = waddr;
+          size = 2;
+          len = 0;
+        end
+        default: raddr = waddr & ~7;  // a burst over the written lanes
+      endcase
+      queue_aw(i % 15, waddr, len, size, BNQ_AXI_INCR);
+      repeat ($urandom_range(0, 3)) step();
+      queue_read(i % 15, raddr & ~7, len, 3, BNQ_AXI_INCR);
+      start = cycle;
+      while (r_last_seen == r_before) begin
+        step();
+        if (cycle - start > HoldTimeout) begin
+          fail($sformatf("deadlock: the read of 0x%h never answered while the write to 0x%h waits for its data",
+                         raddr, waddr));
+          finish_test(0);
+        end
+      end
+      queue_w(waddr, len, size, BNQ_AXI_INCR, 8'h00);
+      start = cycle;
+      while (b_seen == b_before) begin
+        step();
+        if (cycle - start > HoldTimeout) begin
+          fail($sformatf("the write to 0x%h never answered", waddr));
+          finish_test(0);
+        end
+      end
+    end
+  end
+  axi_wait_idle();
+  full_rate_axi();
+  read_words(MemPlay, 0, 128);
+  read_words(MemCapt, 0, 128);
+  read_all_regs();
+  finish_test(0);
+endtask
+
+// AXI: WRAP BURSTS WITH UNALIGNED START ADDRESSES
+// The reads of a round follow its writes once these are answered, because
+// the order of a read and a write of one word that overlap in time is open.
+task automatic test_axi_wrap();
+  int count = 0;
+  int rd_addr[$];
+  int rd_len[$];
+  int rd_size[$];
+  init_memories();
+  for (int round = 0; round < 2; round++) begin
+    if (round == 0) full_rate_axi();
+    else random_axi();
+    for (int size = 0; size < 4; size++)
+    for (int l = 0; l < 4; l++) begin
+      int len = (2 << l) - 1;
+      int span = (len + 1) << size;
+      for (int i = 0; i < 3; i++) begin
+        int mem = $urandom_range(0, 1);
+        int base = mem == MemPlay ? PlayBase : CaptBase;
+        int lower = $urandom_range(0, AxiSpan / span - 1) * span;
+        int offset = $urandom_range(0, span - 1);
+
+        // unaligned to the size where the size allows it
+        if (size > 0 && (offset & ((1 << size) - 1)) == 0) offset = offset | 1;
+        if (offset >= span) offset = span - 1;
+        queue_write($urandom_range(0, 14), base + lower + offset, len, size, BNQ_AXI_WRAP, 1'b0);
+        rd_addr.push_back(base + lower + (offset ^ 1));
+        rd_len.push_back(len);
+        rd_size.push_back(size);
+        count++;
+      end
+    end
+    axi_wait_idle();
+    while (rd_addr.size() > 0)
+      queue_read($urandom_range(0, 14), rd_addr.pop_front(), rd_len.pop_front(), rd_size.pop_front(),
+                 BNQ_AXI_WRAP);
+    axi_wait_idle();
+  end
+  $display("%0d unaligned WRAP writes and reads", count);
+  if (b_resp_count[2] + b_resp_count[3] + r_resp_count[2] + r_resp_count[3] != 0)
+    fail("an error response to a legal WRAP burst");
+  full_rate_axi();
+  read_words(MemPlay, 0, AxiSpan / 32);
+  read_words(MemCapt, 0, AxiSpan / 32);
+  finish_test(0);
+endtask
+
+// AXI: STROBES OUTSIDE A NARROW BEAT'S LANES
+task automatic test_axi_strobes();
+  int value;
+  init_memories();
+  for (int i = 0; i < 80; i++) begin
+    int size = $urandom_range(0, 2);
+    int burst = $urandom_range(0, 2);
+    int len = burst == BNQ_AXI_WRAP ? (2 << $urandom_range(0, 3)) - 1 : $urandom_range(0, 15);
+    int mem = $urandom_range(0, 1);
+    int addr = $urandom_range(0, AxiSpan / 2);
+    if (burst == BNQ_AXI_WRAP) addr = addr & ~((1 << size) - 1);
+    if ((addr & 4095) + 64 > 4096) addr = addr - 64;
+    queue_aw($urandom_range(0, 14), (mem == MemPlay ? PlayBase : CaptBase) + addr, len, size, burst);
+    queue_w((mem == MemPlay ? PlayBase : CaptBase) + addr, len, size, burst, $urandom_range(1, 255));
+  end
+  axi_wait_idle();
+
+  // registers: a narrow write carries RUN and junk on every lane
+  full_rate_axi();
+  reg_write(BNQ_TC_REG_LEN, 64);
+  reg_write(BNQ_TC_REG_CTRL, ctrl_value(1'b0, 1'b1, 1'b0, 2));
+  queue_aw(3, RegBase + BNQ_TC_REG_LEN, 0, 2, BNQ_AXI_INCR);
+  w_data.push_back({32'd100, 32'(ctrl_value(1'b1, 1'b1, 1'b0, 7))});
+  w_strb.push_back(8'hFF);
+  w_last.push_back(1'b1);
+  queue_aw(3, RegBase + BNQ_TC_REG_CTRL + 2, 0, 1, BNQ_AXI_INCR);
+  w_data.push_back({32'd200, 32'(ctrl_value(1'b1, 1'b1, 1'b0, 9))});
+  w_strb.push_back(8'hFF);
+  w_last.push_back(1'b1);
+  queue_aw(3, RegBase + BNQ_TC_REG_SLICE, 0, 0, BNQ_AXI_INCR);
+  w_data.push_back({32'hFFFF_FFFF, 32'h0000_0035});
+  w_strb.push_back(8'hFF);
+  w_last.push_back(1'b1);
+  axi_wait_idle();
+  value = bnq_tc_reg(model, BNQ_TC_REG_STATUS);
+  if (value[BNQ_TC_STATUS_RUNNING]) fail("the model started a run from a strobe outside the beat");
+  expect_model(BNQ_TC_REG_LEN, 100, "TC_LEN");
+  expect_model(BNQ_TC_REG_CTRL, ctrl_value(1'b0, 1'b1, 1'b0, 2), "TC_CTRL");
+  expect_model(BNQ_TC_REG_SLICE, 32'h35, "TC_SLICE");
+  read_all_regs();
+  read_words(MemPlay, 0, AxiSpan / 32);
+  read_words(MemCapt, 0, AxiSpan / 32);
+  finish_test(0);
+endtask
+
 task automatic run_test();
   case (test_name)
     "axi_bursts": test_axi_bursts();
@@ -811,6 +1301,15 @@ task automatic run_test();
     "rst_abort": test_rst(3);
     "regs": test_regs();
     "random_start": test_random_start();
+    "pace_m4": test_pace(BNQ_RATE_4, BNQ_RATE_2);
+    "pace_m2": test_pace(BNQ_RATE_2, BNQ_RATE_1);
+    "pace_m1": test_pace(BNQ_RATE_1, BNQ_RATE_4);
+    "commit_keep": test_commit_keep();
+    "commit_rate": test_commit_rate();
+    "commit_pending": test_commit_pending();
+    "axi_hold_w": test_axi_hold_w();
+    "axi_wrap": test_axi_wrap();
+    "axi_strobes": test_axi_strobes();
     default: begin
       fail({"unknown test ", test_name});
       finish_test(0);
