@@ -2,9 +2,12 @@
 import argparse
 import os
 import re
+import subprocess
 import sys
 
 TARGET = 90.0
+RECORD = re.compile(r"^C '(.*)' (\d+)$")
+SUMMARY = re.compile(r"^  (\w+)\s*: ([\d.]+)% \((\d+)/(\d+)\)$")
 
 
 class Failure(Exception):
@@ -12,296 +15,179 @@ class Failure(Exception):
 
 
 def rtl_files(file_list):
-    """RTL sources of the stream build, macro models left out."""
+    """RTL files of a file list and of the lists it names, macro models left out."""
     files = []
-    with open(file_list) as handle:
-        for raw in handle:
-            line = raw.split("//")[0].strip()
-            if not line or line.startswith("+") or line.startswith("-"):
-                continue
-            if line.startswith("rtl/") and not line.startswith("rtl/macro/"):
-                files.append(os.path.normpath(line))
-    if not files:
-        raise Failure(f"no RTL file in {file_list}")
+    for raw in open(file_list):
+        line = raw.split("//")[0].strip()
+        if line.startswith("-f "):
+            files += rtl_files(line[3:].strip())
+        elif line.startswith("rtl/") and not line.startswith("rtl/macro/"):
+            files.append(os.path.normpath(line))
     return files
 
 
-def in_rtl(name):
-    return name.startswith("rtl/") and not name.startswith("rtl/macro/")
-
-
-def read_info(path):
-    """Line hit counts of the RTL from an lcov file."""
-    lines = {}
-    current = None
-    with open(path) as handle:
-        for number, raw in enumerate(handle, 1):
-            line = raw.strip()
-            if line.startswith("SF:"):
-                name = os.path.normpath(os.path.relpath(line[3:]))
-                current = name if in_rtl(name) else None
-                if current:
-                    lines.setdefault(current, {})
-            elif line == "end_of_record":
-                current = None
-            elif line.startswith("DA:"):
-                fields = line[3:].split(",")
-                if len(fields) < 2:
-                    raise Failure(f"{path}:{number}: unparsed line {line!r}")
-                if current:
-                    key = int(fields[0])
-                    lines[current][key] = lines[current].get(key, 0) + int(fields[1])
-            elif line.startswith(("TN:", "FN:", "FNDA:", "FNF:", "FNH:", "LF:", "LH:", "BRDA:",
-                                  "BRF:", "BRH:")):
-                pass
-            elif line:
-                raise Failure(f"{path}:{number}: unparsed line {line!r}")
-    return lines
-
-
-def read_data(path):
-    """Branch points of the RTL and cover point counts from a coverage data file.
-
-    A point of a module with several parameter sets appears once per set, so
-    points are merged by file, line, column and kind, and a branch counts as
-    taken when any instance took it.
-    """
-    branches = {}
-    covers = {}
-    pattern = re.compile(r"^C '(.*)' (\d+)$")
-    with open(path, encoding="latin-1") as handle:
-        for number, raw in enumerate(handle, 1):
-            line = raw.rstrip("\n")
-            if line.startswith("# ") or not line:
-                continue
-            match = pattern.match(line)
-            if not match:
-                raise Failure(f"{path}:{number}: unparsed line")
-            fields = {}
-            for item in match.group(1).split("\x01"):
-                if not item:
-                    continue
-                key, _, value = item.partition("\x02")
-                fields[key] = value
-            count = int(match.group(2))
-            page = fields.get("page", "")
-            if page.startswith("v_user"):
-                name = fields.get("o", "").split(".")[-1]
-                covers[name] = covers.get(name, 0) + count
-            elif page.startswith("v_branch"):
-                name = os.path.normpath(fields.get("f", ""))
-                if not in_rtl(name):
-                    continue
-                try:
-                    key = (int(fields["l"]), int(fields.get("n", 0)), fields.get("o", ""))
-                except (KeyError, ValueError):
-                    raise Failure(f"{path}:{number}: branch point without a line")
-                points = branches.setdefault(name, {})
-                points[key] = points.get(key, 0) + count
-    return branches, covers
-
-
-def declared_covers(path):
-    names = []
-    with open(path) as handle:
-        text = handle.read()
-    for match in re.finditer(r"^\s*(c_\w+)\s*:\s*\n?\s*cover\s+property", text, re.M):
-        names.append(match.group(1))
-    if not names:
-        raise Failure(f"no cover point declared in {path}")
-    return names
-
-
 def read_exclusions(path, files):
-    """Entries are 'file first[-last] reason' or 'cover name reason'."""
-    ranges = []
-    covers = {}
-    with open(path) as handle:
-        for number, raw in enumerate(handle, 1):
-            line = raw.strip()
-            if not line or line.startswith("#"):
-                continue
-            parts = line.split(None, 2)
-            if len(parts) < 3 or not parts[2].strip():
-                raise Failure(f"{path}:{number}: an exclusion needs a place and a reason")
-            if parts[0] == "cover":
-                covers[parts[1]] = parts[2]
-                continue
-            name = os.path.normpath(parts[0])
-            if name not in files:
-                raise Failure(f"{path}:{number}: {name} is not an RTL file of the build")
-            if parts[1] == "all":
-                first, last = 1, sys.maxsize
-            else:
-                match = re.fullmatch(r"(\d+)(?:-(\d+))?", parts[1])
-                if not match:
-                    raise Failure(f"{path}:{number}: bad line range {parts[1]!r}")
-                first = int(match.group(1))
-                last = int(match.group(2) or first)
-            ranges.append([name, first, last, parts[2], 0, number])
+    """Lines are 'file first[-last]|all reason' or 'cover name reason'."""
+    ranges, covers = [], {}
+    for number, raw in enumerate(open(path), 1):
+        line = raw.strip()
+        if not line or line.startswith("#"):
+            continue
+        parts = line.split(None, 2)
+        if len(parts) < 3:
+            raise Failure(f"{path}:{number}: an exclusion needs a place and a reason")
+        if parts[0] == "cover":
+            covers[parts[1]] = parts[2]
+            continue
+        if parts[0] not in files:
+            raise Failure(f"{path}:{number}: {parts[0]} is not an RTL file of the builds")
+        match = re.fullmatch(r"(\d+)(?:-(\d+))?|all", parts[1])
+        if not match:
+            raise Failure(f"{path}:{number}: bad line range {parts[1]!r}")
+        first = int(match.group(1) or 1)
+        last = int(match.group(2) or match.group(1) or sys.maxsize)
+        ranges.append({"file": parts[0], "first": first, "last": last, "line": number, "used": 0})
     return ranges, covers
 
 
-def has_process(name):
-    with open(name) as handle:
-        return re.search(r"\b(always|always_ff|always_comb|initial)\b", handle.read()) is not None
-
-
-def excluded(ranges, name, line):
-    hit = False
-    for entry in ranges:
-        if entry[0] == name and entry[1] <= line <= entry[2]:
-            entry[4] += 1
-            hit = True
-    return hit
-
-
-def whole_file_excluded(ranges, name):
-    hit = False
-    for entry in ranges:
-        if entry[0] == name and entry[2] == sys.maxsize:
-            entry[4] += 1
-            hit = True
-    return hit
-
-
-def percent(hit, total):
-    return 100.0 * hit / total if total else 0.0
+def read_data(path):
+    """Records of one coverage file as (fields, count)."""
+    if not os.path.isfile(path):
+        raise Failure(f"missing coverage file {path}")
+    records = []
+    for number, raw in enumerate(open(path, encoding="latin-1"), 1):
+        line = raw.rstrip("\n")
+        if not line or line.startswith("# SystemC::Coverage"):
+            continue
+        match = RECORD.match(line)
+        if not match:
+            raise Failure(f"{path}:{number}: unparsed line")
+        fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
+        records.append((fields, int(match.group(2))))
+    return records
 
 
 def main():
-    parser = argparse.ArgumentParser(
-        description="Line, branch and cover point coverage of the RTL against the target.")
-    parser.add_argument("--info", required=True)
-    parser.add_argument("--data", required=True)
-    parser.add_argument("--files", required=True, help="file list of the RTL")
-    parser.add_argument("--covers", required=True, help="checker that declares the cover points")
+    parser = argparse.ArgumentParser(description="Coverage of the shipped RTL against the target.")
+    parser.add_argument("--files", nargs="+", required=True, help="file lists of the builds")
+    parser.add_argument("--covers", nargs="+", required=True, help="checkers with cover points")
     parser.add_argument("--exclusions", required=True)
-    parser.add_argument("--runs", required=True, help="folder with one folder per run")
-    parser.add_argument("--test", action="append", default=[], help="run that must have passed")
-    parser.add_argument("--uncovered", type=int, default=12, help="uncovered lines listed per file")
+    parser.add_argument("--runs", nargs="+", required=True, help="run folders, named by test")
+    parser.add_argument("--out", required=True, help="folder for the merged data")
     args = parser.parse_args()
-
     problems = []
 
-    # RUNS
-    for test in args.test:
-        folder = os.path.join(args.runs, test)
+    files = sorted(set(f for file_list in args.files for f in rtl_files(file_list)))
+    for name in files:
+        if not os.path.isfile(name):
+            raise Failure(f"missing RTL file {name}")
+    ranges, cover_waivers = read_exclusions(args.exclusions, files)
+    declared = []
+    for path in args.covers:
+        declared += re.findall(r"^\s*(c_\w+)\s*:\s*\n?\s*cover\s+property", open(path).read(), re.M)
+    if not declared:
+        raise Failure("no cover point declared")
+
+    # MERGE BY SOURCE LOCATION
+    # Every instance of a unit, in either build, adds to the same point, so a line counts as
+    # covered when any instance ran it.
+    merged = {}
+    hits = {name: {} for name in declared}
+    for folder in args.runs:
+        test = os.path.basename(folder.rstrip("/"))
         status = os.path.join(folder, "status")
-        data = os.path.join(folder, "coverage.dat")
         if not os.path.isfile(status) or open(status).read().strip() != "pass":
             problems.append(f"run {test} did not pass")
-        if not os.path.isfile(data):
-            problems.append(f"run {test} left no coverage data")
-    if not args.test:
-        problems.append("no run given")
-
-    lines = read_info(args.info)
-    branches, counts = read_data(args.data)
-    listed = rtl_files(args.files)
-    files = listed + sorted((set(lines) | set(branches)) - set(listed))
-    ranges, cover_waivers = read_exclusions(args.exclusions, set(files))
-
-    # LINES AND BRANCHES
-    print(f"{'file':<28} {'lines':>13} {'%':>6} {'branches':>13} {'%':>6} {'excl':>5}")
-    line_hit = line_total = branch_hit = branch_total = 0
-    uncovered = {}
-    for name in files:
-        if name not in lines and name not in branches:
-            # A file of wiring and instances alone has no coverage point. One
-            # with processes needs an exclusion that says why it has none.
-            if not has_process(name):
-                print(f"{name:<28} {'no process':>13}")
-            elif whole_file_excluded(ranges, name):
-                print(f"{name:<28} {'no point, excluded':>18}")
-            else:
-                problems.append(f"{name}: no coverage data")
-                print(f"{name:<28} {'NO DATA':>13}")
-            continue
-        hit = total = bhit = btotal = skipped = 0
-        misses = []
-        for line, count in sorted(lines.get(name, {}).items()):
-            if excluded(ranges, name, line):
-                skipped += 1
+        for fields, count in read_data(os.path.join(folder, "coverage.dat")):
+            kind = fields.get("t")
+            name = os.path.normpath(fields.get("f", ""))
+            if kind == "user":
+                point = fields["o"]
+                if point in hits and count:
+                    hits[point][test] = hits[point].get(test, 0) + count
+            elif kind not in ("line", "branch") or name not in files:
                 continue
-            total += 1
-            if count > 0:
-                hit += 1
             else:
-                misses.append(line)
-        for (line, _, _), count in sorted(branches.get(name, {}).items()):
-            if excluded(ranges, name, line):
-                skipped += 1
-                continue
-            btotal += 1
-            if count > 0:
-                bhit += 1
-            elif line not in misses:
-                misses.append(line)
-        uncovered[name] = sorted(misses)
-        line_hit += hit
-        line_total += total
-        branch_hit += bhit
-        branch_total += btotal
-        print(f"{name:<28} {hit:>6}/{total:<6} {percent(hit, total):>6.1f} "
-              f"{bhit:>6}/{btotal:<6} {percent(bhit, btotal):>6.1f} {skipped:>5}")
-    if line_total == 0:
-        problems.append("no line coverage points")
-    if branch_total == 0:
-        problems.append("no branch coverage points")
+                line = int(fields["l"])
+                skip = [r for r in ranges if r["file"] == name and r["first"] <= line <= r["last"]]
+                for entry in skip:
+                    entry["used"] += 1
+                if skip:
+                    continue
+            key = tuple((k, fields[k]) for k in ("f", "l", "n", "t", "o") if k in fields)
+            merged[key] = merged.get(key, 0) + count
     for entry in ranges:
-        if entry[4] == 0:
-            problems.append(f"exclusion on line {entry[5]} of {args.exclusions} matches no point")
+        if not entry["used"]:
+            problems.append(f"exclusion on line {entry['line']} matches no point")
+    seen = {os.path.normpath(dict(key)["f"]) for key in merged}
+    excluded_whole = {r["file"] for r in ranges if r["first"] == 1 and r["last"] == sys.maxsize}
+    for name in files:
+        has_process = re.search(r"\balways\b", open(name).read())
+        if has_process and name not in seen and name not in excluded_whole:
+            problems.append(f"{name}: no coverage data")
 
-    print()
-    print("uncovered lines and branches, most first")
-    for name in sorted(uncovered, key=lambda n: -len(uncovered[n])):
-        if uncovered[name]:
-            shown = ", ".join(str(line) for line in uncovered[name][:args.uncovered])
-            more = len(uncovered[name]) - args.uncovered
-            print(f"  {name} ({len(uncovered[name])}): {shown}" + (f" and {more} more" if more > 0 else ""))
+    # SUMMARY BY THE COVERAGE TOOL
+    os.makedirs(args.out, exist_ok=True)
+    data = os.path.join(args.out, "coverage.dat")
+    with open(data, "w", encoding="latin-1") as handle:
+        handle.write("# SystemC::Coverage-3\n")
+        for key, count in sorted(merged.items()):
+            text = "".join(f"\x01{k}\x02{v}" for k, v in key)
+            handle.write(f"C '{text}' {count}\n")
+    summary = subprocess.run(["verilator_coverage", "--report", "summary", data],
+                             capture_output=True, text=True)
+    if summary.returncode != 0:
+        raise Failure(f"verilator_coverage failed: {summary.stderr.strip()}")
+    figures = {}
+    for line in summary.stdout.splitlines():
+        match = SUMMARY.match(line)
+        if match:
+            figures[match.group(1)] = (float(match.group(2)), int(match.group(3)), int(match.group(4)))
+        elif line.strip() and line != "Coverage Summary:":
+            raise Failure(f"unparsed summary line {line!r}")
+    for kind in ("line", "branch"):
+        if kind not in figures or figures[kind][2] == 0:
+            raise Failure(f"no {kind} coverage points")
+        pct, hit, total = figures[kind]
+        print(f"{kind:<8} {pct:5.1f}% ({hit}/{total}), target {TARGET:.0f}%")
+        if pct < TARGET:
+            problems.append(f"{kind} coverage {pct:.1f}% below {TARGET:.0f}%")
+
+    # UNCOVERED POINTS BY FILE
+    missed = {}
+    for key, count in merged.items():
+        fields = dict(key)
+        if fields["t"] in ("line", "branch") and count == 0:
+            missed.setdefault(fields["f"], set()).add(int(fields["l"]))
+    for name in sorted(missed, key=lambda n: -len(missed[n])):
+        lines = sorted(missed[name])
+        print(f"  {name}: {len(lines)} lines missed: " + " ".join(map(str, lines[:20]))
+              + (" ..." if len(lines) > 20 else ""))
 
     # COVER POINTS
-    declared = declared_covers(args.covers)
-    print()
-    print(f"{'cover point':<28} {'hits':>10}")
-    for name in declared:
-        if name not in counts:
-            problems.append(f"cover point {name} has no coverage data")
-            print(f"{name:<28} {'missing':>10}")
-            continue
-        note = ""
-        if counts[name] == 0:
-            if name in cover_waivers:
-                note = f"  excluded: {cover_waivers[name]}"
-            else:
-                problems.append(f"cover point {name} never hit")
-                note = "  NEVER HIT"
-        print(f"{name:<28} {counts[name]:>10}{note}")
-    for name in cover_waivers:
-        if name not in declared:
-            problems.append(f"cover exclusion {name} names no cover point")
-        elif counts.get(name, 0) > 0:
-            problems.append(f"cover exclusion {name} names a point that is hit")
+    for point in declared:
+        tests = sorted(hits[point], key=lambda t: -hits[point][t])
+        if tests:
+            print(f"{point:<28} hit by {tests[0]}" + (f" and {len(tests) - 1} more" if len(tests) > 1 else ""))
+        elif point in cover_waivers:
+            print(f"{point:<28} excluded: {cover_waivers[point]}")
+        else:
+            print(f"{point:<28} NEVER HIT")
+            problems.append(f"cover point {point} never hit")
+    for point in cover_waivers:
+        if point not in declared or hits[point]:
+            problems.append(f"cover exclusion {point} names no missed cover point")
 
-    line_pct = percent(line_hit, line_total)
-    branch_pct = percent(branch_hit, branch_total)
-    if line_pct < TARGET:
-        problems.append(f"line coverage {line_pct:.1f}% below {TARGET:.0f}%")
-    if branch_pct < TARGET:
-        problems.append(f"branch coverage {branch_pct:.1f}% below {TARGET:.0f}%")
-
-    print()
     for problem in problems:
         print(f"FAIL {problem}")
-    print(f"coverage line {line_pct:.1f}% branch {branch_pct:.1f}% (target {TARGET:.0f}%)")
+    print("coverage " + ("failed" if problems else "passed"))
     return 1 if problems else 0
 
 
 if __name__ == "__main__":
     try:
         sys.exit(main())
-    except (Failure, OSError, ValueError) as error:
+    except (Failure, OSError, ValueError, KeyError) as error:
         print(f"FAIL {error}")
-        print("coverage line unknown branch unknown (target 90%)")
+        print("coverage failed")
         sys.exit(1)

@@ -1,0 +1,17 @@
+# Read after the makefile that Verilator writes for the testbench.
+# The initial processes of the testbench are coroutines, which Verilator cannot split, and the
+# largest runs to some 240,000 lines. The files made mostly of them are compiled as the slow
+# (construction) code is, without optimization and with its precompiled header. That takes
+# minutes where -Os took most of half an hour, and the testbench code is a small part of the run
+# time.
+define COV_INITIAL_AWK
+/^[A-Za-z].*[)] [{]$$/ { initial = /___eval_initial/ }
+{ lines[FILENAME]++; if (initial) tb[FILENAME]++ }
+END { for (f in lines) if (2 * tb[f] > lines[f]) { sub(/[.]cpp$$/, ".o", f); print f } }
+endef
+
+COV_INITIAL_OBJS := $(shell awk '$(COV_INITIAL_AWK)' $(VM_PREFIX)___024root__[0-9]*.cpp)
+
+$(COV_INITIAL_OBJS): OPT_FAST := $(OPT_SLOW)
+$(COV_INITIAL_OBJS): VK_PCH_I_FAST := $(VK_PCH_I_SLOW)
+$(COV_INITIAL_OBJS): $(VK_PCH_H).slow.gch
