@@ -1,4 +1,9 @@
 # Read after the makefile that Verilator writes for the testbench.
+
+# The design code is compiled at -O1. On one 2 MB file gcc took 11 s of CPU time at -O1, and
+# more than 3 minutes at -Os (the default).
+OPT_FAST := -O1
+
 # The initial processes of the testbench are coroutines, which Verilator cannot split, and the
 # largest runs to some 240,000 lines. The files made mostly of them are compiled as the slow
 # (construction) code is, without optimization and with its precompiled header. That takes

@@ -7,7 +7,7 @@ import sys
 
 TARGET = 90.0
 RECORD = re.compile(r"^C '(.*)' (\d+)$")
-SUMMARY = re.compile(r"^  (\w+)\s*: ([\d.]+)% \((\d+)/(\d+)\)$")
+SUMMARY = re.compile(r"^  (\w+)\s*: ([\d.]+)% \( *(\d+)/ *(\d+)\)$")
 
 
 class Failure(Exception):
@@ -52,8 +52,6 @@ def read_exclusions(path, files):
 
 def read_data(path):
     """Records of one coverage file as (fields, count)."""
-    if not os.path.isfile(path):
-        raise Failure(f"missing coverage file {path}")
     records = []
     for number, raw in enumerate(open(path, encoding="latin-1"), 1):
         line = raw.rstrip("\n")
@@ -98,7 +96,11 @@ def main():
         status = os.path.join(folder, "status")
         if not os.path.isfile(status) or open(status).read().strip() != "pass":
             problems.append(f"run {test} did not pass")
-        for fields, count in read_data(os.path.join(folder, "coverage.dat")):
+        data = os.path.join(folder, "coverage.dat")
+        if not os.path.isfile(data):
+            problems.append(f"run {test} left no coverage file")
+            continue
+        for fields, count in read_data(data):
             kind = fields.get("t")
             name = os.path.normpath(fields.get("f", ""))
             if kind == "user":
@@ -116,15 +118,19 @@ def main():
                     continue
             key = tuple((k, fields[k]) for k in ("f", "l", "n", "t", "o") if k in fields)
             merged[key] = merged.get(key, 0) + count
+    # A file with processes but no point at all needs a whole-file exclusion that says why.
+    seen = {os.path.normpath(dict(key)["f"]) for key in merged}
+    for name in files:
+        if name in seen or not re.search(r"\balways\b", open(name).read()):
+            continue
+        whole = [r for r in ranges if r["file"] == name and r["first"] == 1 and r["last"] == sys.maxsize]
+        for entry in whole:
+            entry["used"] += 1
+        if not whole:
+            problems.append(f"{name}: no coverage data")
     for entry in ranges:
         if not entry["used"]:
             problems.append(f"exclusion on line {entry['line']} matches no point")
-    seen = {os.path.normpath(dict(key)["f"]) for key in merged}
-    excluded_whole = {r["file"] for r in ranges if r["first"] == 1 and r["last"] == sys.maxsize}
-    for name in files:
-        has_process = re.search(r"\balways\b", open(name).read())
-        if has_process and name not in seen and name not in excluded_whole:
-            problems.append(f"{name}: no coverage data")
 
     # SUMMARY BY THE COVERAGE TOOL
     os.makedirs(args.out, exist_ok=True)
