@@ -57,14 +57,18 @@ cov_runs:
 	@rm -rf $(COV_DIR)/run
 	-@$(MAKE) --no-print-directory -k -j$(COV_JOBS) $(COV_TB_TARGETS) $(COV_TC_TARGETS)
 
+# The annotated sources show the count of every point, missed ones marked.
 cov_report:
-	@mkdir -p $(COV_DIR)/report
-	python3 dv/cov/cov_report.py --files $(STREAM_F) $(TEST_CHIP_F) \
+	@rm -rf $(COV_DIR)/report && mkdir -p $(COV_DIR)/report
+	@python3 dv/cov/cov_report.py --files $(STREAM_F) $(TEST_CHIP_F) \
 		--covers dv/cov/bnq_cov.sv dv/cov/bnq_tc_cov.sv --exclusions $(COV_EXCLUSIONS) \
 		--runs $(foreach run,$(COV_TB_RUNS) $(COV_TC_RUNS),$(COV_DIR)/run/$(call cov_name,$(run))) \
-		--out $(COV_DIR)/report | tee $(COV_DIR)/report/summary.txt; exit $${PIPESTATUS[0]}
-	verilator_coverage --annotate $(COV_DIR)/report/annotated --annotate-min 1 \
-		$(COV_DIR)/report/coverage.dat > $(COV_DIR)/report/annotate.log
+		--out $(COV_DIR)/report | tee $(COV_DIR)/report/summary.txt; status=$${PIPESTATUS[0]}; \
+	if [ -f $(COV_DIR)/report/coverage.dat ]; then \
+		verilator_coverage --annotate $(COV_DIR)/report/annotated --annotate-min 1 \
+			$(COV_DIR)/report/coverage.dat > $(COV_DIR)/report/annotate.log 2>&1; \
+	fi; \
+	exit $$status
 
 # BUILDS
 # C sources are compiled as C because Verilator would compile them as C++.
