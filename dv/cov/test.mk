@@ -4,6 +4,8 @@
 COV_DIR := $(BUILD)/cov
 COV_EXCLUSIONS := dv/cov/exclusions.txt
 COV_JOBS ?= 2
+# The longest runs (budget, sustain) took more than 15 minutes on a loaded machine.
+COV_TIMEOUT ?= 2700
 COV_BUILD_JOBS ?= $(NPROC)
 COV_VL_ROOT = $(shell verilator --getenv VERILATOR_ROOT)
 COV_TB_BIN := $(COV_DIR)/tb/obj/vbnq_tb
@@ -102,13 +104,13 @@ $(COV_TC_BIN): $(COV_SOURCES) $(wildcard dv/tc/*.sv dv/tc/*.svh dv/tc/*.c dv/tc/
 
 # RUNS
 # A run passes only when the binary exits 0 and the last line of its log is TEST PASSED.
-# $(call cov_run,name,binary,test,seed,folder,status file)
+# $(call cov_run,name,binary,test,seed,folder,status file,time limit in seconds)
 define cov_run
 	@mkdir -p $(5) $(dir $(6))
 	@rm -f $(6)
 	@echo "run        $(1)"
 	@status=0; \
-	timeout $(TEST_TIMEOUT) $(2) +TEST=$(3) +verilator+seed+$(4) +verilator+quiet \
+	timeout $(7) $(2) +TEST=$(3) +verilator+seed+$(4) +verilator+quiet \
 		+verilator+coverage+file+$(5)/coverage.dat \
 		> $(5)/sim.log 2> $(5)/sim.err < /dev/null || status=$$?; \
 	last=$$(grep -v '^[[:space:]]*$$' $(5)/sim.log | tail -n 1); \
@@ -124,7 +126,7 @@ endef
 # $(call cov_run_rule,run,binary,build)
 define cov_run_rule
 cov_$(call cov_name,$(1)): cov_build_$(3)
-	$$(call cov_run,cov_$(call cov_name,$(1)),$(2),$(call cov_test,$(1)),$(call cov_seed,$(1)),$(COV_DIR)/run/$(call cov_name,$(1)),$(COV_DIR)/run/$(call cov_name,$(1))/status)
+	$$(call cov_run,cov_$(call cov_name,$(1)),$(2),$(call cov_test,$(1)),$(call cov_seed,$(1)),$(COV_DIR)/run/$(call cov_name,$(1)),$(COV_DIR)/run/$(call cov_name,$(1))/status,$(COV_TIMEOUT))
 endef
 
 $(foreach run,$(COV_TB_RUNS),$(eval $(call cov_run_rule,$(run),$(COV_TB_BIN),tb)))

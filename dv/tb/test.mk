@@ -64,10 +64,10 @@ tb_random_start:
 
 # The same testbench on the Verilator build of the coverage runs.
 tb_verilator: cov_build_tb
-	$(call cov_run,$@,$(COV_TB_BIN),e2e_m4,11,$(TEST_DIR)/$@,$(TEST_DIR)/status/$@)
+	$(call cov_run,$@,$(COV_TB_BIN),e2e_m4,11,$(TEST_DIR)/$@,$(TEST_DIR)/status/$@,$(TEST_TIMEOUT))
 
 tb_verilator_dp_reset: cov_build_tb
-	$(call cov_run,$@,$(COV_TB_BIN),review_dp_reset,82,$(TEST_DIR)/$@,$(TEST_DIR)/status/$@)
+	$(call cov_run,$@,$(COV_TB_BIN),review_dp_reset,82,$(TEST_DIR)/$@,$(TEST_DIR)/status/$@,$(TEST_TIMEOUT))
 
 # Further top-level tests, one fragment per test group.
 include $(sort $(wildcard dv/tb/tests_*.mk))
