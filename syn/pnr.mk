@@ -1,0 +1,105 @@
+# PLACE AND ROUTE
+# One unit per call: make pnr PNR_UNIT=bnq_tc_axi. Each unit is synthesized on its own from the
+# test-chip file list, which holds every module of both builds.
+PNR_UNIT ?= bnq_rst_drain
+PNR_FILES ?= $(TEST_CHIP_F)
+
+# Parameters of the unit as NAME=VALUE, for a unit that is instantiated with other values than its
+# defaults (make pnr PNR_UNIT=bnq_cpr_fd PNR_PARAMS=DECISION_AIDED=1). Each set has its own folder.
+PNR_PARAMS ?=
+PNR_NAME = $(PNR_UNIT)$(subst =,,$(addprefix _,$(PNR_PARAMS)))
+
+# A unit of a few cells gets a lower utilization, because the taps take most of a tiny core. A unit
+# with far more ports than cells gets one that leaves room for its pins on the die edge (bnq_mlp_tile
+# has 4,916 ports, which need about 472 um of edge).
+PNR_UTILIZATION_bnq_rst_sync := 5
+PNR_UTILIZATION_bnq_mlp_tile := 2.5
+PNR_UTILIZATION_bnq_csr := 30
+PNR_UTILIZATION_bnq_adapt_switch := 25
+
+# Register-file macros with their pins close to the logic or the core ring need a wider halo than
+# the default 2 um. With it, the router left 119 spacing faults and shorts on M4 and M5 beside the
+# release memory pins of bnq_out, and 23 cut and spacing faults beside the queue memory of
+# bnq_adapt_queue, so these units get a wider halo and more room.
+PNR_UTILIZATION_bnq_out := 25
+PNR_MACRO_HALO_bnq_out := 6 6
+PNR_UTILIZATION_bnq_adapt_queue := 25
+PNR_MACRO_HALO_bnq_adapt_queue := 6 6
+
+PNR_UTILIZATION := $(or $(PNR_UTILIZATION_$(PNR_UNIT)),40)
+PNR_MACRO_HALO := $(or $(PNR_MACRO_HALO_$(PNR_UNIT)),2 2)
+
+PNR_CONFIG := syn/config.mk
+PNR_WORK = $(abspath $(BUILD))/pnr/$(PNR_NAME)
+PNR_SYNTH_DIR = $(PNR_WORK)/synth
+PNR_NETLIST = $(PNR_SYNTH_DIR)/$(PNR_UNIT).v
+PNR_RESULTS = $(PNR_WORK)/results/asap7/$(PNR_UNIT)/base
+PNR_REPORTS = $(PNR_WORK)/reports/asap7/$(PNR_UNIT)/base
+PNR_LOGS = $(PNR_WORK)/logs/asap7/$(PNR_UNIT)/base
+PNR_EQ_DIR = $(PNR_WORK)/eq
+export PNR_UNIT PNR_WORK PNR_UTILIZATION PNR_MACRO_HALO
+
+.PHONY: pnr pnr-synth pnr-layout pnr-check pnr-eq
+
+# The check and the equivalence run both, and either failing fails the target.
+pnr:
+	$(MAKE) --no-print-directory pnr-synth
+	$(MAKE) --no-print-directory pnr-layout
+	@status=0; \
+	$(MAKE) --no-print-directory pnr-check || status=1; \
+	$(MAKE) --no-print-directory pnr-eq || status=1; \
+	exit $$status
+
+pnr-synth:
+	@rm -rf $(PNR_SYNTH_DIR)
+	@mkdir -p $(PNR_SYNTH_DIR)
+	$(call SYNTH,$(PNR_UNIT),$(PNR_FILES),$(SDC),$(PNR_NETLIST),$(PNR_SYNTH_DIR)/stages,$(PNR_PARAMS)) \
+		> $(PNR_SYNTH_DIR)/synth.log 2>&1
+	$(call SYNTH_LOG_CHECK,$(PNR_SYNTH_DIR)/synth.log)
+
+# The layout starts afresh from the netlist of pnr-synth.
+pnr-layout:
+	@test -s $(PNR_NETLIST) || { echo "no netlist for $(PNR_UNIT), run make pnr-synth"; exit 1; }
+	@rm -rf $(PNR_WORK)/results $(PNR_WORK)/reports $(PNR_WORK)/logs $(PNR_WORK)/objects
+	@mkdir -p $(PNR_RESULTS)
+	cp $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v
+	cp $(SDC) $(PNR_RESULTS)/1_2_yosys.sdc
+	$(call PNR_RUN,$(PNR_CONFIG),$(PNR_NETLIST),finish,$(PNR_RESULTS)) > $(PNR_WORK)/flow.log 2>&1
+
+pnr-check:
+	python3 syn/pnr_check.py $(PNR_NAME) $(PNR_REPORTS) $(PNR_LOGS) $(PNR_SYNTH_DIR)/synth.log \
+		| tee $(PNR_WORK)/check.txt; exit $${PIPESTATUS[0]}
+
+# The routed netlist is compared with the RTL of the unit.
+pnr-eq:
+	@test -s $(PNR_RESULTS)/6_final.v || { echo "no routed netlist for $(PNR_UNIT)"; exit 1; }
+	@rm -rf $(PNR_EQ_DIR)
+	@mkdir -p $(PNR_EQ_DIR)/in
+	$(call EQ_REF,$(PNR_UNIT),$(PNR_FILES),$(PNR_EQ_DIR)/in/ref.v,$(PNR_PARAMS)) > $(PNR_EQ_DIR)/ref.log 2>&1
+	cp $(PNR_RESULTS)/6_final.v $(PNR_EQ_DIR)/in/net.v
+	cp -r $(PNR_SYNTH_DIR)/stages $(PNR_EQ_DIR)/in/stages
+	$(call EQ_JOB,$(PNR_UNIT),$(PNR_EQ_DIR))
+	$(call EQCHECK,$(PNR_EQ_DIR)) > $(PNR_EQ_DIR)/eq.log 2>&1; \
+		status=$$?; echo "equivalence of $(PNR_UNIT): exit $$status" | tee $(PNR_EQ_DIR)/result.txt; \
+		exit $$status
+
+# EVERY UNIT
+# The units of both builds, one layout at a time, smallest first. syn/pnr_units.txt gives the size
+# at which each is laid out. A failing unit does not stop the others, and the summary lists each.
+PNR_UNITS ?= bnq_rst_sync bnq_rst_drain bnq_tc_ctrl bnq_wmem bnq_tc_play bnq_mon bnq_tc_axi \
+	bnq_mon_snap bnq_mon_est bnq_csr bnq_tc_cap bnq_out bnq_in
+
+.PHONY: pnr-all
+pnr-all:
+	@mkdir -p $(BUILD)/pnr
+	@rm -f $(BUILD)/pnr/summary.txt
+	@status=0; \
+	for unit in $(PNR_UNITS); do \
+		if $(MAKE) --no-print-directory pnr PNR_UNIT=$$unit > $(BUILD)/pnr/$$unit.log 2>&1; then \
+			echo "pass $$unit" | tee -a $(BUILD)/pnr/summary.txt; \
+		else \
+			echo "FAIL $$unit" | tee -a $(BUILD)/pnr/summary.txt; status=1; \
+		fi; \
+	done; \
+	exit $$status
+include dv/gate/gate.mk
