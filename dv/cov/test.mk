@@ -19,7 +19,8 @@ COV_SOURCES = $(wildcard rtl/*.v rtl/*.f rtl/include/* rtl/macro/* dv/sva/* dv/m
 	dv/cov/*.f dv/cov/*.vlt dv/cov/build.mk)
 
 # Each run is test name in the suite, TEST plusarg and seed, as in the simulator runs of the
-# same tests, longest first.
+# same tests, longest first. A test with several seeds runs here with its first, and the random
+# start tests and those listed as known-fail are left out.
 COV_TB_RUNS := tb_budget:budget:41 tb_sustain:sustain:21 tb_commit:commit:31 tb_e2e_m1:e2e_m1:13 \
 	tb_resets:resets:61 tb_qam16:qam16:14 tb_qam64:qam64:15 tb_e2e_m2:e2e_m2:12 tb_e2e_m4:e2e_m4:11 \
 	tb_saturation:saturation:51 tb_review_shadow:review_shadow:81 \
@@ -33,7 +34,9 @@ COV_TB_RUNS := tb_budget:budget:41 tb_sustain:sustain:21 tb_commit:commit:31 tb_
 	tb_corner_sat_m2:corner_sat_m2:142 tb_corner_sat_m1:corner_sat_m1:143 \
 	tb_corner_dp_reset:corner_dp_reset:151 tb_corner_replace:corner_replace:152 \
 	tb_counter_dp_reset_1:counter_dp_reset:201 tb_counter_epoch_1:counter_epoch:221 \
-	tb_mon_estimates:mon_estimates:101 tb_mon_snapshot:mon_snapshot:102
+	tb_mon_estimates:mon_estimates:101 tb_mon_snapshot:mon_snapshot:102 tb_mon_mode1:mon_mode1:321 \
+	tb_dp_status:dp_status:301 tb_min_rate_m4:min_rate_m4:311 tb_min_rate_m2:min_rate_m2:312 \
+	tb_min_rate_m1:min_rate_m1:313
 COV_TC_RUNS := tc_axi_bursts:axi_bursts:101 tc_rst_abort:rst_abort:134 tc_axi_errors:axi_errors:102 \
 	tc_cmp_loop:cmp_loop:123 tc_cmp_rot:cmp_rot:122 tc_play_m1:play_m1:113 tc_play_m2:play_m2:112 \
 	tc_play_m4:play_m4:111 tc_regs:regs:141 tc_cmp_slip:cmp_slip:124 tc_cmp_clean:cmp_clean:121 \
