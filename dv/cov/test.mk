@@ -36,12 +36,15 @@ COV_TB_RUNS := tb_budget:budget:41 tb_sustain:sustain:21 tb_commit:commit:31 tb_
 	tb_counter_dp_reset_1:counter_dp_reset:201 tb_counter_epoch_1:counter_epoch:221 \
 	tb_mon_estimates:mon_estimates:101 tb_mon_snapshot:mon_snapshot:102 tb_mon_mode1:mon_mode1:321 \
 	tb_dp_status:dp_status:301 tb_min_rate_m4:min_rate_m4:311 tb_min_rate_m2:min_rate_m2:312 \
-	tb_min_rate_m1:min_rate_m1:313
+	tb_min_rate_m1:min_rate_m1:313 tb_pause:pause:301
 COV_TC_RUNS := tc_axi_bursts:axi_bursts:101 tc_rst_abort:rst_abort:134 tc_axi_errors:axi_errors:102 \
 	tc_cmp_loop:cmp_loop:123 tc_cmp_rot:cmp_rot:122 tc_play_m1:play_m1:113 tc_play_m2:play_m2:112 \
 	tc_play_m4:play_m4:111 tc_regs:regs:141 tc_cmp_slip:cmp_slip:124 tc_cmp_clean:cmp_clean:121 \
 	tc_axi_raw:axi_raw:104 tc_axi_rate:axi_rate:103 tc_rst_n:rst_n:131 tc_rst_dp:rst_dp:132 \
-	tc_rst_enable:rst_enable:133
+	tc_rst_enable:rst_enable:133 tc_axi_hold_w:axi_hold_w:105 tc_axi_wrap:axi_wrap:106 \
+	tc_axi_strobes:axi_strobes:107 tc_pace_m4:pace_m4:114 tc_pace_m2:pace_m2:115 \
+	tc_pace_m1:pace_m1:116 tc_commit_keep:commit_keep:161 tc_commit_rate:commit_rate:162 \
+	tc_commit_pending:commit_pending:163
 cov_name = $(word 1,$(subst :, ,$(1)))
 cov_test = $(word 2,$(subst :, ,$(1)))
 cov_seed = $(word 3,$(subst :, ,$(1)))
