@@ -134,3 +134,93 @@ Cases from the second review
        in both directions. Drain slots are sent only in cycles with no data
        slot, so they never add delay.
      - ``inout_pads``, ``cpr_freq_loop_pads``, ``tb_review_streams``
+
+Review of the rate port, the reset status and the test-chip pace
+----------------------------------------------------------------
+
+The ``mode_rate`` port, the datapath reset status that covers the drain, and
+the test-chip playback paced by the engine's mode changed the plan, so the
+changed rules were reviewed in the same way. The reviewer read only the
+requirements and the interface specification. No case was of high severity.
+The medium cases changed rules, and the low ones changed wording only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 8 32 28
+
+   * - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Test or run that covers it
+   * - ``DP_RESET`` set, cleared and set again while ``STATUS.DP_RESET`` is
+       still 1: the release cycle could be read from either set, and a write
+       that keeps the bit at 1 (a ``SNAP`` write) was not defined.
+     - medium
+     - ``t`` is the write that takes the bit from 0 to 1, a later such write
+       starts the count again, and a write that keeps it at 1 changes nothing.
+     - ``csr_seed1``, ``csr_seed2``, ``drain_seed1``, the ``bnq_rst_drain``
+       proofs
+   * - A stream-port beat accepted in the cycle of a test-chip start lands a
+       rate change, and the cycle of the start and the reach of the stream
+       ports were not defined.
+     - medium
+     - The start is the cycle in which the ``TC_CTRL`` write reaches the
+       registers (the cycle after its W handshake). The stream ports are
+       ignored, with ``s_axis_tready`` low, from the next cycle until
+       ``RUNNING`` falls. A rate change landed in the start cycle aborts the
+       waiting run.
+     - every test-chip test checks ``s_axis_tready`` during a run; the landing
+       in the start cycle itself is not driven by a test
+   * - A commit pending at a test-chip start need not land on the first played
+       beat (a reload in flight after a datapath reset, or a segment under 16
+       beats).
+     - medium
+     - It lands on the first played frame start that the landing rules allow,
+       with the same outcome, and software checks ``STATUS.BUSY`` before a
+       measured run.
+     - ``tc_commit_pending``; ``tc_commit_pending_dp`` is listed as a known
+       failure
+   * - A played beat that lands a rate change in the cycle of a ``DP_RESET``
+       write is dropped by the reset, while the landing rule asked for a beat
+       that is not dropped. ``CNT_OVERRUN`` did not say which drops it counts.
+     - medium
+     - The landing rule reads "not dropped by an overrun", as the table of
+       requests that meet already gave, and ``CNT_OVERRUN`` counts overruns
+       only.
+     - not driven by a test
+   * - An abort cause in the 8 cycles after a run's last output beat was due
+       gave both ``DONE`` and ``ABORTED``. A start written while a run runs
+       was not defined.
+     - medium
+     - A run runs until ``RUNNING`` falls, so such a cause aborts it and only
+       ``ABORTED`` is set. A cause after the cycle of an abort changes
+       nothing. A start during a run neither starts a run nor sets
+       ``REFUSED``.
+     - ``tc_rst_abort``, ``tc_commit_rate`` (exact ``ABORTED`` cycles); the
+       late cause itself is not driven by a test
+   * - A frame start that replaces the beat that landed a rate change could
+       move the change of ``mode_rate``.
+     - low
+     - The change follows the first landing arrival and is not moved.
+     - not driven by a test
+   * - The sentence on ``mode_rate`` after ``rst_n`` contradicted the reset
+       rules, the ``MODE.RATE`` coding was not stated, and unlisted test-chip
+       register bits were not defined.
+     - low
+     - Reworded. The coding and the rule for unlisted bits are stated.
+     - ``model_regs``, ``tc_regs``
+   * - Register read and write timing was not stated for APB and only loosely
+       for AXI, so the status bits could not be timed to the cycle.
+     - low
+     - An APB read returns the value of the first access cycle and a write
+       takes effect in its ``pready`` cycle. An AXI register read is read in
+       cycle ``a+2`` on an idle read channel, and a write beat reaches the
+       register in the cycle after its W handshake.
+     - ``tb_dp_status``, ``csr_seed1``, the exact ``DONE`` and ``ABORTED``
+       checks of the test-chip tests
+   * - On a test chip whose stream ports are idle, a rate change can only be
+       landed by a run, and the text gave no procedure.
+     - low
+     - The procedure is stated: a run that aborts with ``RATE_CHANGE``, a
+       datapath reset, then the measured run.
+     - ``tc_commit_rate``

@@ -110,6 +110,13 @@ stamps, assembles beats from data slots (``BEAT`` starts one, 4/S slots make
 one), and releases a beat when ``out_time`` reaches its stamp plus 128. A beat
 not complete by then leaves when it is, with ``out_late``.
 
+The 16-bit wait wraps after 2^15 cycles, which a source that pauses in
+mid-stream can exceed while the beats before the pause wait for their
+look-ahead. Each stamp-queue entry therefore has two age bits that follow a
+tick every 2^14 cycles. A stamp clears its entry's bits, and an entry that has
+seen two ticks is released as late as soon as it is complete, whatever its
+wrapped wait says.
+
 Weight reload
 -------------
 
