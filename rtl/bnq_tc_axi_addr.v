@@ -208,18 +208,24 @@ module bnq_tc_axi_addr (
   // BYTE LANES
   // A narrow beat owns the bytes from its address to the end of its size-aligned container, so
   // strobes outside them are dropped.
-  wire [BYTE_W:0] tc_act_span = ({{BYTE_W{1'b0}}, 1'b1} << tc_act_size_q) - 1'b1;
-  wire [BYTE_W-1:0] tc_act_first_byte = tc_act_addr_q[BYTE_W-1:0];
-  wire [BYTE_W-1:0] tc_act_last_byte = tc_act_first_byte | tc_act_span[BYTE_W-1:0];
-  genvar byte_lane;
+  reg [BYTE_W-1:0] tc_act_span;  // container bytes after an aligned first byte
 
-  generate
-    for (byte_lane = 0; byte_lane < BNQ_AXI_STRB_W; byte_lane = byte_lane + 1) begin : g_byte
-      localparam [BYTE_W-1:0] LANE_BYTE = byte_lane;
-      assign beat_bytes[byte_lane] = (LANE_BYTE >= tc_act_first_byte) &&
-          (LANE_BYTE <= tc_act_last_byte);
-    end
-  endgenerate
+  always @(*) begin
+    case (tc_act_size_q)
+      2'd0: tc_act_span = 3'd0;
+      2'd1: tc_act_span = 3'd1;
+      2'd2: tc_act_span = 3'd3;
+      default: tc_act_span = 3'd7;
+    endcase
+  end
+
+  wire [BYTE_W-1:0] tc_act_first_byte = tc_act_addr_q[BYTE_W-1:0];
+  wire [BYTE_W-1:0] tc_act_last_byte = tc_act_first_byte | tc_act_span;
+  wire [BNQ_AXI_STRB_W-1:0] tc_act_from_first = {BNQ_AXI_STRB_W{1'b1}} << tc_act_first_byte;
+  wire [BNQ_AXI_STRB_W-1:0] tc_act_to_last = {BNQ_AXI_STRB_W{1'b1}} >> ~tc_act_last_byte;  // 7 - last
+
+  assign beat_bytes = tc_act_from_first & tc_act_to_last;
+
   assign beat_mem = !tc_act_fault_q && (tc_act_play || tc_act_capt);
   assign beat_capt = tc_act_capt;
   assign beat_reg = !tc_act_fault_q && tc_act_register;
