@@ -348,7 +348,9 @@ access only after the last burst accepted before the start.
 Write merging
 ~~~~~~~~~~~~~
 
-A write beat is registered once, then enters a 256-bit word buffer with a byte
+A write beat is registered once, with its strobes masked to the byte lanes
+that the address unit gives for the beat (from its address to the end of its
+size-aligned container), then enters a 256-bit word buffer with a byte
 mask. The beats of a burst that fall in one word, one after another, share the
 buffer. The buffer is written when the burst leaves the word. The old word is
 read when the first beat enters, unless the run of beats covers the word by
