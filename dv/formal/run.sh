@@ -20,20 +20,22 @@ for sby_file in "$here"/*.sby; do
     continue
   fi
   for task in $tasks; do
-    last=$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1/p' "$out/${unit}_$task/logfile.txt" 2>/dev/null | head -n 1)
-    rm -rf "${out:?}/${unit}_$task"
+    last=$(sed -n 's/.*Elapsed clock time.*(\([0-9]*\)).*/\1/p' "$out/$unit.$task/${unit}_$task/logfile.txt" 2>/dev/null | head -n 1)
+    rm -rf "${out:?}/$unit.$task"
     echo "${last:-0} $unit $task" >> "$out/times.txt"
   done
 done
 sort -k1,1nr -s "$out/times.txt" | awk '{ print $2, $3 }' > "$out/tasks.txt"
 
+# Each task gets a folder of its own, because the tasks of one unit would otherwise share one status
+# database, and parallel runs of them failed on it with disk I/O errors.
 # shellcheck disable=SC2016
-xargs -P "$jobs" -L 1 sh -c 'cd "$0" && sby -f --prefix "$1/$2" "$2.sby" "$3" > "$1/$2_$3.log" 2>&1' \
+xargs -P "$jobs" -L 1 sh -c 'cd "$0" && sby -f --prefix "$1/$2.$3/$2" "$2.sby" "$3" > "$1/$2_$3.log" 2>&1' \
   "$here" "$out" < "$out/tasks.txt"
 
 # REPORT
 while read -r unit task; do
-  dir="$out/${unit}_$task"
+  dir="$out/$unit.$task/${unit}_$task"
   status=$(awk 'NR == 1 { print $1 }' "$dir/status" 2>/dev/null)
   mode=$(awk '$1 == "mode" { print $2 }' "$dir/config.sby" 2>/dev/null)
   depth=$(awk '$1 == "depth" { print $2 }' "$dir/config.sby" 2>/dev/null)
