@@ -261,14 +261,14 @@ Software writes the shadow registers (``MODE`` to ``OUTP``, and the taps) and
 then writes ``COMMIT.GO``. The commit is checked at once against the shadow
 values and the bank shapes:
 
-==========================================  ====================================
-Check                                       Error bit when it fails
-==========================================  ====================================
-every field in its legal range (table)      ``ERR.CMT_RANGE``
-MLP cost of the bank to be active within    ``ERR.CMT_BUDGET``
+=============================================  =================================
+Check                                          Error bit when it fails
+=============================================  =================================
+every field in its legal range (table)         ``ERR.CMT_RANGE``
+MLP cost of the bank to be active within       ``ERR.CMT_BUDGET``
 the new mode's budget
-no epoch change in flight (``STATUS.BUSY``)  ``ERR.CMT_BUSY``
-==========================================  ====================================
+no epoch change in flight (``STATUS.BUSY``)    ``ERR.CMT_BUSY``
+=============================================  =================================
 
 A refused commit changes nothing but its error bits. Every check that fails
 sets its own bit, so a commit can set several at once. An accepted commit copies
