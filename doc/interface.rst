@@ -690,22 +690,22 @@ cycle is the cycle of the write in every timing rule of this document.
 Control and status
 ~~~~~~~~~~~~~~~~~~
 
-========  ============  ======  ========  ============================================
-Offset    Name          Access  Reset     Fields
-========  ============  ======  ========  ============================================
+========  ============  ======  ==========  ============================================
+Offset    Name          Access  Reset       Fields
+========  ============  ======  ==========  ============================================
 0x000     ``ID``        RO      0x424E5101
-0x004     ``CTRL``      RW      0         [0] ENABLE, [1] DP_RESET, [2] CNT_CLEAR
-                                          (write 1, self-clearing, reads 0), [3] SNAP
-0x008     ``COMMIT``    WO      \-        [0] GO, [1] RESTART; reads 0
-0x00C     ``STATUS``    RO      0         [0] BUSY, [1] PENDING, [2] EPOCH, [3]
-                                          MLP_LOADED, [4] ACTIVE_BANK, [5] DD, [6]
-                                          DP_RESET
-0x010     ``ERR``       W1C     0         [0] OVERRUN, [1] LATE, [2] CMT_RANGE, [3]
-                                          CMT_BUDGET, [4] CMT_BUSY, [5] SAT, [6] SLIP,
-                                          [7] SING, [8] SHORT, [9] APB
-0x014     ``IRQ_EN``    RW      0         one enable per ``ERR`` bit
-0x018     ``LATENCY``   RO      128       L in cycles
-========  ============  ======  ========  ============================================
+0x004     ``CTRL``      RW      0           [0] ENABLE, [1] DP_RESET, [2] CNT_CLEAR
+                                            (write 1, self-clearing, reads 0), [3] SNAP
+0x008     ``COMMIT``    WO      \-          [0] GO, [1] RESTART; reads 0
+0x00C     ``STATUS``    RO      0           [0] BUSY, [1] PENDING, [2] EPOCH, [3]
+                                            MLP_LOADED, [4] ACTIVE_BANK, [5] DD, [6]
+                                            DP_RESET
+0x010     ``ERR``       W1C     0           [0] OVERRUN, [1] LATE, [2] CMT_RANGE, [3]
+                                            CMT_BUDGET, [4] CMT_BUSY, [5] SAT, [6] SLIP,
+                                            [7] SING, [8] SHORT, [9] APB
+0x014     ``IRQ_EN``    RW      0           one enable per ``ERR`` bit
+0x018     ``LATENCY``   RO      128         L in cycles
+========  ============  ======  ==========  ============================================
 
 ``STATUS.ACTIVE_BANK`` is the bank loaded in the MLP array, and reads 0 while
 ``MLP_LOADED`` is 0. ``STATUS.DP_RESET`` is 1 while the datapath reset or its
