@@ -21,6 +21,9 @@ export ADDITIONAL_LEFS = $(foreach macro,$(BNQ_MACROS),$(PLATFORM_DIR)/lef/$(mac
 export ADDITIONAL_LIBS = $(foreach macro,$(BNQ_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 PNR_MACRO_HALO ?= 2 2
 export MACRO_PLACE_HALO = $(PNR_MACRO_HALO)
+# Each macro is moved by less than a track so that the router reaches its side pins along their own
+# layer and never lands a via on them beside the macro's power stripes.
+export POST_MACRO_PLACE_TCL = $(PROJECT_DIR)/syn/pnr_macro_pins.tcl
 export GDS_ALLOW_EMPTY = fake.*
 
 # CORNERS
