@@ -314,6 +314,8 @@ module bnq_cpr_bps (
   wire                rel_bypass;
   wire                rel_ahead_seen;
   wire                rel_closed;
+  wire [SEG_ID_W-1:0] rel_id;
+  wire                rel_short;
 
   assign rel_avail = rel_fill_q + {{(FILL_W - 1) {1'b0}}, sum_valid_q};
   assign rel_any = rel_avail != {FILL_W{1'b0}};
@@ -322,7 +324,8 @@ module bnq_cpr_bps (
   assign rel_pad = rel_ctl[CTL_PAD];
   assign rel_start = rel_ctl[CTL_START];
   assign rel_ahead_seen = rel_avail > {{(FILL_W - AHEAD_W) {1'b0}}, rel_ahead};
-  assign rel_closed = last_key != {rel_pad, rel_ctl[CTL_ID+:SEG_ID_W]};
+  assign rel_id = rel_ctl[CTL_ID+:SEG_ID_W];
+  assign rel_closed = last_key != {rel_pad, rel_id};
   assign rel_go = rel_any && (rel_ahead_seen || rel_closed);
   assign rel_enter_pos = rel_pos_q + {{(POS_W - AHEAD_W) {1'b0}}, rel_ahead};
   assign rel_leave_pos = rel_pos_q - {{(POS_W - AHEAD_W) {1'b0}}, rel_ahead};
@@ -330,9 +333,13 @@ module bnq_cpr_bps (
   assign rel_offset = rel_start ? {OFFSET_W{1'b0}} :
       (&rel_offset_q) ? rel_offset_q : rel_offset_q + 1'b1;
   assign rel_in_ok = ~rel_pad & rel_ahead_seen & ~rel_ahead_ctl[CTL_PAD] &
-      (rel_ahead_ctl[CTL_ID+:SEG_ID_W] == rel_ctl[CTL_ID+:SEG_ID_W]);
+      (rel_ahead_ctl[CTL_ID+:SEG_ID_W] == rel_id);
   assign rel_out_ok = ~rel_pad & ({{(OFFSET_W - AHEAD_W) {1'b0}}, rel_offset} >= rel_ahead);
   assign rel_bypass = sum_valid_q & (rel_fill_q == {{(FILL_W - AHEAD_W) {1'b0}}, rel_ahead});
+
+  // The datapath reset can end a segment before its first window is complete. Every window of such a segment
+  // spans all of it, and that sum is still in the first-window register, because only pads follow it.
+  assign rel_short = rel_start & ~rel_pad & ~rel_in_ok;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -385,6 +392,7 @@ module bnq_cpr_bps (
   reg             win_pad_q;
   reg             win_start_q;
   reg             win_in_ok_q;
+  reg             win_short_q;
   reg             win_out_ok_q;
   reg             win_bypass_q;
   reg             win_epoch_q;
@@ -400,6 +408,7 @@ module bnq_cpr_bps (
       win_pad_q    <= 1'b0;
       win_start_q  <= 1'b0;
       win_in_ok_q  <= 1'b0;
+      win_short_q  <= 1'b0;
       win_out_ok_q <= 1'b0;
       win_bypass_q <= 1'b0;
       win_epoch_q  <= 1'b0;
@@ -414,6 +423,7 @@ module bnq_cpr_bps (
         win_pad_q    <= rel_pad;
         win_start_q  <= rel_start;
         win_in_ok_q  <= rel_in_ok;
+        win_short_q  <= rel_short;
         win_out_ok_q <= rel_out_ok;
         win_bypass_q <= rel_bypass;
         win_epoch_q  <= rel_ctl[CTL_EPOCH];
@@ -432,7 +442,7 @@ module bnq_cpr_bps (
       wire [WIN_W-1:0] leave_value;
       wire [WIN_W-1:0] base_value;
 
-      assign enter_value = !win_in_ok_q ? {WIN_W{1'b0}} :
+      assign enter_value = win_short_q ? pre_sum_q[point] : !win_in_ok_q ? {WIN_W{1'b0}} :
           win_bypass_q ? ent_byp_q[point*WIN_W+:WIN_W] : hist_enter_rdata[point*WIN_W+:WIN_W];
       assign leave_value = win_out_ok_q ?
           {{(WIN_W - SLOT_SUM_W) {1'b0}}, hist_leave_rdata[point*SLOT_SUM_W+:SLOT_SUM_W]} : {WIN_W{1'b0}};
