@@ -20,6 +20,8 @@ bind bnq_cpr bnq_cpr_chk u_chk (
     .rel_start        (u_bps.rel_start),
     .rel_pad          (u_bps.rel_pad),
     .rel_in_ok        (u_bps.rel_in_ok),
+    .rel_id           (u_bps.rel_id),
+    .last_key         (u_bps.last_key),
     .fd_upd_valid     (fd_upd_valid),
     .fd_upd_gen       (fd_upd_gen),
     .nco_gen_q        (u_nco.nco_gen_q),

@@ -20,6 +20,8 @@ module bnq_cpr_chk (
     rel_start,
     rel_pad,
     rel_in_ok,
+    rel_id,
+    last_key,
     fd_upd_valid,
     fd_upd_gen,
     nco_gen_q,
@@ -53,6 +55,8 @@ module bnq_cpr_chk (
   input logic rel_start;
   input logic rel_pad;
   input logic rel_in_ok;
+  input logic [2:0] rel_id;
+  input logic [3:0] last_key;  // pad flag and segment of the slot that entered last
   input logic fd_upd_valid;
   input logic fd_upd_gen;
   input logic nco_gen_q;
@@ -159,9 +163,12 @@ module bnq_cpr_chk (
   assert property (@(posedge clk) disable iff (!rst_n) rel_fill_q <= FillMax)
   else $error("bnq_cpr: window history holds %0d positions", rel_fill_q);
 
+  // Only the datapath reset ends a segment before its first window is complete. Its pads close it, and no
+  // data slot may enter after them, because the window of such a segment is the sum held for its first slot.
   a_first_window :
-  assert property (@(posedge clk) disable iff (!rst_n) rel_go && rel_start && !rel_pad |-> rel_in_ok)
-  else $error("bnq_cpr: a segment is released before its first window is complete");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rel_go && rel_start && !rel_pad && !rel_in_ok |-> last_key == {1'b1, rel_id})
+  else $error("bnq_cpr: a segment is released before its first window is complete, and not after pads alone");
 
   // FREQUENCY LOOP
   a_update_not_lost :
