@@ -349,6 +349,16 @@ several units over up to L cycles. A reset that cut them where they happened
 to be would leave counts that depend on internal timing, while finishing them
 costs only 2L cycles of a held input.
 
+The datapath reset ends the last segment wherever it stands, so that segment
+can be shorter than 16 beats, down to a single beat. It is finished like any
+other segment. Its windows use only its own slots, so when it holds no more
+than N/(2S) slots, the BPS window of each of its slots covers the whole
+segment and all of them get the same estimate. The ``tlast`` that the reset
+supplies is never ignored, and it neither increments ``CNT_SHORT`` nor sets
+``ERR.SHORT``. Every other segment end needs 16 beats (see `Streams, segments
+and drain`_ and `Settings, commit and epochs`_), so only the drain follows a
+shorter segment, and no window spans more than two segments.
+
 When ``DP_RESET`` returns to 0:
 
 - the current epoch's settings stay in force; an epoch that had already landed
