@@ -8,9 +8,6 @@ TOP_TESTS += tc_axi_bursts tc_axi_raw tc_axi_errors tc_axi_rate tc_play_m4 tc_pl
 	tc_random_start tc_axi_hold_w tc_axi_wrap tc_axi_strobes tc_pace_m4 tc_pace_m2 tc_pace_m1 \
 	tc_commit_keep tc_commit_rate tc_commit_pending tc_commit_pending_dp
 
-# The carrier recovery's bound checker fires at a datapath reset one beat into a new epoch (see the known issues).
-KNOWN_FAIL += tc_commit_pending_dp
-
 # AXI SLAVE
 tc_axi_bursts:
 	$(call sim_test,$@,$(TC_F),$(TC_C),bnq_tc_tb,101,+TEST=axi_bursts $(TC_PLUSARGS),)
