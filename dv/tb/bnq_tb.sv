@@ -1000,5 +1000,6 @@ module bnq_tb;
   `include "bnq_tb_tests_pause.svh"
   `include "bnq_tb_tests.svh"
   `include "bnq_tb_tests_timing.svh"
+  `include "bnq_tb_tests_reset.svh"
 
 endmodule

@@ -594,6 +594,7 @@ task automatic run_test();
       if (!found) run_corner_test(found);
       if (!found) run_timing_test(found);
       if (!found) run_pause_test(found);
+      if (!found) run_reset_test(found);
       if (!found) begin
         fail({"unknown test ", test_name});
         finish_test(0);
