@@ -1310,9 +1310,160 @@ task automatic run_test();
     "axi_hold_w": test_axi_hold_w();
     "axi_wrap": test_axi_wrap();
     "axi_strobes": test_axi_strobes();
+    "cmp_16qam": test_cmp_qam(BNQ_FMT_QAM16, BNQ_RATE_2, 20.0);
+    "cmp_64qam": test_cmp_qam(BNQ_FMT_QAM64, BNQ_RATE_4, 26.0);
     default: begin
       fail({"unknown test ", test_name});
       finish_test(0);
     end
   endcase
+endtask
+
+// COMPARE OF 16QAM AND 64QAM
+// The engine runs as in the stream build's QAM tests: RDE from the first
+// block, DD after two quiet blocks, the decision-aided frequency detector and
+// 64 test phases. AGC.INIT is close to the gain that the target needs for the
+// capture's level, so the window covers the AGC's settling.
+localparam int CmpQamLen = 256;
+localparam int CmpQamLoops = 2;
+localparam int CmpQamWindow = 64;  // beats
+localparam int CmpQamFlipsX = 6;
+localparam int CmpQamFlipsY = 4;
+
+function automatic int qam_dec_shift(input int fmt);
+  return fmt == BNQ_FMT_QAM16 ? 6 : 5;
+endfunction
+
+// slicing unit of the output, 2^(DEC_SHIFT - OUTP.SHIFT) with OUTP.SHIFT 2
+function automatic int qam_slice(input int fmt);
+  return (qam_dec_shift(fmt) - 2) | (fmt << BNQ_TC_SLICE_FMT);
+endfunction
+
+task automatic load_capture_fmt(input int fmt, input int beats, input real snr_db);
+  bit [255:0] words[$];
+  if (capture != null) bnq_tc_src_free(capture);
+  capture = bnq_tc_src_new(fmt, beats, snr_db, 0.0, 1.0e-5, 0, 48.0, $urandom, -1, 0.0, 0.0);
+  for (int b = 0; b < beats; b++) begin
+    bit [255:0] w;
+    bnq_tc_src_beat(capture, b, w);
+    words.push_back(w);
+  end
+  load_words(MemPlay, 0, words);
+endtask
+
+task automatic load_reference_fmt(input int fmt, input int beats, input int rot_x, input int rot_y,
+                                  input int swap, input int flips_x, input int flips_y,
+                                  input int first_counted);
+  bit [255:0] words[$];
+  for (int b = 0; b < beats; b++) begin
+    bit [255:0] w;
+    bnq_tc_src_ref(capture, b, w);
+    bnq_tc_ref_turn(w, fmt, rot_x, rot_y, swap);
+    w[255:64] = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+    words.push_back(w);
+  end
+  for (int i = 0; i < flips_x + flips_y; i++) begin
+    int b = first_counted + (i * 7) % (beats - first_counted);
+    int pol = i < flips_x ? 0 : 1;
+    bnq_tc_ref_flip(words[b], fmt, pol, i % 4);
+  end
+  load_words(MemCapt, 0, words);
+endtask
+
+task automatic engine_setup_qam(input int rate, input int fmt);
+  int value;
+  apb_write(BNQ_REG_MODE, rate | (fmt << 4));
+  apb_write(BNQ_REG_AGC, 1 | (8 << 4) | (768 << 16));
+  apb_write(BNQ_REG_AGC_TARGET, fmt == BNQ_FMT_QAM16 ? 40960 : 43008);
+  apb_write(BNQ_REG_EQ, 9 | (1 << 4) | (2 << 8) | (13 << 16) | (11 << 24));
+  apb_write(BNQ_REG_DD, 1 | (2 << 4) | (16'h4000 << 16));
+  apb_write(BNQ_REG_CPR, 2 | (3 << 4) | (qam_dec_shift(fmt) << 8) | (1 << 12) | (2 << 16) |
+            (16 << 20) | (31 << 25));
+  apb_write(BNQ_REG_COMMIT, 3);
+  apb_read(BNQ_REG_ERR, -1, value);
+  if (value != 0) fail($sformatf("engine ERR 0x%h after the commit", value));
+  apb_write(BNQ_REG_CTRL, 1 << BNQ_CTRL_ENABLE);
+  stream_beats(20, 4);
+  repeat (200) step();
+endtask
+
+// A datapath reset before every run, so that each run starts from the same
+// engine state and gives the same output beats.
+task automatic engine_dp_reset();
+  int value;
+  int polls = 0;
+  apb_write(BNQ_REG_CTRL, (1 << BNQ_CTRL_ENABLE) | (1 << BNQ_CTRL_DP_RESET));
+  repeat (5) step();
+  apb_write(BNQ_REG_CTRL, 1 << BNQ_CTRL_ENABLE);
+  do begin
+    repeat (20) step();
+    apb_read(BNQ_REG_STATUS, 1 << BNQ_STATUS_DP_RESET, value);
+    polls++;
+  end while (value[BNQ_STATUS_DP_RESET] && polls < 40);
+  if (value[BNQ_STATUS_DP_RESET]) fail("STATUS.DP_RESET never fell");
+  wait_engine_idle();
+endtask
+
+task automatic cmp_qam_run(input int fmt, input int rate, output int err_x, output int err_y);
+  int count = 4 * CmpQamLoops * (CmpQamLen - CmpQamWindow);
+  engine_dp_reset();
+  start_run(CmpQamLen, CmpQamLoops, rate, 1'b0, 1'b1, 4 * CmpQamWindow, qam_slice(fmt));
+  wait_run(CmpQamLen * CmpQamLoops * rate_gap(rate) + 2000);
+  read_all_regs();
+  err_x = bnq_tc_reg(model, BNQ_TC_REG_ERR_X);
+  err_y = bnq_tc_reg(model, BNQ_TC_REG_ERR_Y);
+  $display("compare: errors %0d %0d, count %0d, lock 0x%h", err_x, err_y,
+           bnq_tc_reg(model, BNQ_TC_REG_COUNT), bnq_tc_reg(model, BNQ_TC_REG_STATUS) >> 8);
+  expect_model(BNQ_TC_REG_COUNT, count, "TC_COUNT");
+endtask
+
+// Three runs of one capture: the reference as sent, the same turned and with
+// its polarizations swapped, and the reference as sent with edited symbols.
+// The turned run must lock to the composed turn and count the same errors.
+// An edit of a correctly decided symbol adds one error per pass, and an edit
+// of a wrongly decided one removes at most one.
+task automatic test_cmp_qam(input int fmt, input int rate, input real snr_db);
+  int count = 4 * CmpQamLoops * (CmpQamLen - CmpQamWindow);
+  int turn[2] = '{1, 2};
+  int base_x, base_y, base_swap;
+  int base_err[2];
+  int err[2];
+  int rx, ry, sw;
+  int flips[2] = '{CmpQamFlipsX, CmpQamFlipsY};
+  full_rate_axi();
+  load_capture_fmt(fmt, CmpQamLen, snr_db);
+  engine_setup_qam(rate, fmt);
+
+  load_reference_fmt(fmt, CmpQamLen, 0, 0, 0, 0, 0, CmpQamWindow);
+  cmp_qam_run(fmt, rate, base_err[0], base_err[1]);
+  lock_of_model(base_x, base_y, base_swap);
+  if (base_err[0] + base_err[1] > 2 * count / 100)
+    fail($sformatf("the model counts %0d errors in %0d symbols, more than 1%%",
+                   base_err[0] + base_err[1], 2 * count));
+
+  load_reference_fmt(fmt, CmpQamLen, turn[0], turn[1], 1, 0, 0, CmpQamWindow);
+  cmp_qam_run(fmt, rate, err[0], err[1]);
+  lock_of_model(rx, ry, sw);
+  begin
+    int want_swap = base_swap ^ 1;
+    int want_x = (base_x + turn[0^base_swap]) % 4;
+    int want_y = (base_y + turn[1^base_swap]) % 4;
+    if (rx != want_x || ry != want_y || sw != want_swap)
+      fail($sformatf("the model locks %0d %0d swap %0d, the test expects %0d %0d swap %0d", rx, ry,
+                     sw, want_x, want_y, want_swap));
+  end
+  if (err[0] != base_err[0] || err[1] != base_err[1])
+    fail($sformatf("the turned reference gives %0d %0d errors, the reference as sent %0d %0d",
+                   err[0], err[1], base_err[0], base_err[1]));
+
+  load_reference_fmt(fmt, CmpQamLen, 0, 0, 0, flips[0], flips[1], CmpQamWindow);
+  cmp_qam_run(fmt, rate, err[0], err[1]);
+  for (int q = 0; q < 2; q++) begin
+    int added = CmpQamLoops * flips[q];
+    int slack = 2 * (base_err[q] < added ? base_err[q] : added);
+    if (err[q] > base_err[q] + added || err[q] < base_err[q] + added - slack)
+      fail($sformatf("polarization %0d: %0d errors with %0d edits a pass, %0d without", q, err[q],
+                     flips[q], base_err[q]));
+  end
+  finish_test(3 * CmpQamLoops * CmpQamLen);
 endtask

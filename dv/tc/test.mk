@@ -6,7 +6,7 @@ TC_C := $(sort $(wildcard dv/model/bnq_model*.c)) dv/model/bnq_channel.c dv/tc/b
 TOP_TESTS += tc_axi_bursts tc_axi_raw tc_axi_errors tc_axi_rate tc_play_m4 tc_play_m2 tc_play_m1 tc_cmp_clean \
 	tc_cmp_rot tc_cmp_loop tc_cmp_slip tc_rst_n tc_rst_dp tc_rst_enable tc_rst_abort tc_regs \
 	tc_random_start tc_axi_hold_w tc_axi_wrap tc_axi_strobes tc_pace_m4 tc_pace_m2 tc_pace_m1 \
-	tc_commit_keep tc_commit_rate tc_commit_pending tc_commit_pending_dp
+	tc_commit_keep tc_commit_rate tc_commit_pending tc_commit_pending_dp tc_cmp_16qam tc_cmp_64qam
 
 # The carrier recovery's bound checker fires at a datapath reset one beat into a new epoch (see the known issues).
 KNOWN_FAIL += tc_commit_pending_dp
@@ -103,3 +103,10 @@ tc_regs:
 tc_random_start:
 	$(call sim_test,$@,$(TC_F),$(TC_C),bnq_tc_tb,151,+TEST=random_start $(TC_PLUSARGS),bnq_tc_top)
 
+
+# COMPARE OF QAM FORMATS
+tc_cmp_16qam:
+	$(call sim_test,$@,$(TC_F),$(TC_C),bnq_tc_tb,171,+TEST=cmp_16qam $(TC_PLUSARGS),)
+
+tc_cmp_64qam:
+	$(call sim_test,$@,$(TC_F),$(TC_C),bnq_tc_tb,172,+TEST=cmp_64qam $(TC_PLUSARGS),)
