@@ -40,8 +40,8 @@ task automatic dp_reset_again_case(input again_case_t c, input int phase);
   longint restart;
   longint clear;
   int value;
-  $display("cycle %0d: %s, cleared %0d, set again %0d, cleared last %0d after it, phase %0d", cycle,
-           c.name, c.clear_first, c.again_at, c.clear_last, phase);
+  $display("cycle %0d: %s, cleared %0d, set again %0d, cleared last %0d after it, phase %0d",
+           cycle, c.name, c.clear_first, c.again_at, c.clear_last, phase);
 
   // the second write must find STATUS.DP_RESET still set
   if (c.clear_first > 0 && c.again_at >= dp_reset_fall(0, c.clear_first))
@@ -81,8 +81,8 @@ task automatic dp_reset_again_case(input again_case_t c, input int phase);
   repeat (4) step();
   dp_watch_on = 1'b0;
   if (first_accept != dp_watch_fall)
-    fail($sformatf("%s: held beat taken in cycle %0d, expected %0d", c.name, first_accept,
-                   dp_watch_fall));
+    fail($sformatf(
+         "%s: held beat taken in cycle %0d, expected %0d", c.name, first_accept, dp_watch_fall));
 endtask
 
 task automatic test_dp_reset_again(input int mode);
@@ -167,8 +167,8 @@ task automatic seg_driver(input int cases);
       send_beat(b == 0, 1'b0);
     end
     if (last_accept != seg_target - 1)
-      fail($sformatf("segment's last beat taken in cycle %0d, planned for %0d", last_accept,
-                     seg_target - 1));
+      fail($sformatf(
+           "segment's last beat taken in cycle %0d, planned for %0d", last_accept, seg_target - 1));
     idle(0);
     while (cycle <= seg_target) step();
   end
@@ -216,8 +216,8 @@ task automatic test_dp_reset_seg(input int mode);
         wait (seg_target >= 0);
         ctrl_write_at(seg_target, (1 << BNQ_CTRL_ENABLE) | (1 << BNQ_CTRL_DP_RESET));
         if (beats_in == 0 || last_accept != seg_target - 1)
-          fail($sformatf("DP_RESET written in cycle %0d, last beat taken in %0d", seg_target,
-                         last_accept));
+          fail($sformatf(
+               "DP_RESET written in cycle %0d, last beat taken in %0d", seg_target, last_accept));
         seg_target = -1;
 
         // counters once the finished slots are through, then the held beat

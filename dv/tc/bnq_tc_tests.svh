@@ -1430,6 +1430,7 @@ task automatic test_cmp_qam(input int fmt, input int rate, input real snr_db);
   int err[2];
   int rx, ry, sw;
   int flips[2] = '{CmpQamFlipsX, CmpQamFlipsY};
+  int value;
   full_rate_axi();
   load_capture_fmt(fmt, CmpQamLen, snr_db);
   engine_setup_qam(rate, fmt);
@@ -1465,5 +1466,12 @@ task automatic test_cmp_qam(input int fmt, input int rate, input real snr_db);
       fail($sformatf("polarization %0d: %0d errors with %0d edits a pass, %0d without", q, err[q],
                      flips[q], base_err[q]));
   end
+
+  // the engine's counters, ERR and STATUS once its outputs have left
+  repeat (300) step();
+  for (int i = 0; i < 8; i++) apb_read(BNQ_REG_CNT_OVERRUN + 4 * i, -1, value);
+  for (int p = 0; p < BNQ_SP_N; p++) apb_read(BNQ_REG_CNT_SAT + 4 * p, -1, value);
+  apb_read(BNQ_REG_ERR, -1, value);
+  apb_read(BNQ_REG_STATUS, -1, value);
   finish_test(3 * CmpQamLoops * CmpQamLen);
 endtask
