@@ -1,5 +1,8 @@
 // Sample history, window take and 2x2 butterfly of the MIMO equalizer.
-module bnq_mimo (
+module bnq_mimo #(
+    parameter LANES = 4,  // symbol lanes built
+    parameter TAPS  = 15  // taps built per filter in each lane
+) (
     clk,
     rst_n,
     csr_cfg0,
@@ -21,6 +24,9 @@ module bnq_mimo (
 
   `include "bnq_defs.vh"
 
+  localparam MIMO_LANE_DATA_W = BNQ_POLS * 2 * BNQ_MIMO_W;
+  localparam MIMO_DATA_W = LANES * MIMO_LANE_DATA_W;
+
   input wire clk;
   input wire rst_n;
   input wire [BNQ_CFG_W-1:0] csr_cfg0;
@@ -34,7 +40,7 @@ module bnq_mimo (
   output wire [BNQ_REGR_W-1:0] mimo_regr;
   output wire mimo_valid;
   output wire [BNQ_TAG_W-1:0] mimo_tag;
-  output wire [BNQ_SYM_DATA_W-1:0] mimo_data;
+  output wire [MIMO_DATA_W-1:0] mimo_data;
   output wire [BNQ_SAT_CNT_W-1:0] mimo_sat;
   output wire mimo_snap;  // the slot in stage 1 takes the snapshot
   output wire [BNQ_TAPS_W-1:0] mimo_taps_used;
@@ -44,11 +50,15 @@ module bnq_mimo (
   localparam MIMO_HIST = 7;  // held slots, newest first
   localparam MIMO_VIEW = MIMO_HIST + 1;  // arriving slot and history
   localparam MIMO_EXT = MIMO_VIEW + 3;  // view with three not-yet-arrived slots in front
-  localparam MIMO_WIN = 2 * BNQ_LANES + 2 * BNQ_TAP_CENTER - 1;  // samples a window spans in mode 4
-  localparam MIMO_LANE_WIN = BNQ_NTAPS;  // samples one lane reads
+  localparam MIMO_WIN = 2 * LANES + 2 * BNQ_TAP_CENTER - 1;  // samples a window spans in mode 4
+  localparam MIMO_LANE_WIN = TAPS;  // samples one lane reads
+  localparam MIMO_TAP_FIRST = BNQ_TAP_CENTER - TAPS / 2;  // first tap a lane builds
+  localparam MIMO_LANE_SKIP = 2 * BNQ_TAP_CENTER - MIMO_TAP_FIRST - TAPS + 1;  // lane 0 window start
+  localparam MIMO_LANE_WIN_W = MIMO_LANE_WIN * MIMO_GROUP_W;
+  localparam MIMO_FILTERS = BNQ_POLS * BNQ_POLS;
+  localparam MIMO_LANE_TAPS_W = MIMO_FILTERS * TAPS * 2 * BNQ_TAP_W;
   localparam MIMO_PEND_W = 2;
   localparam MIMO_DEPTH = 5;  // register stages from the take to the output register
-  localparam MIMO_LANE_DATA_W = BNQ_POLS * 2 * BNQ_MIMO_W;
 
   // ARRIVING SLOT AND HISTORY
   reg  [BNQ_IN_DATA_W-1:0] mimo_hist_data_q[0:MIMO_HIST-1];
@@ -287,7 +297,7 @@ module bnq_mimo (
 
   genvar f;
   generate
-    for (f = 0; f < 4; f = f + 1) begin : g_filter
+    for (f = 0; f < MIMO_FILTERS; f = f + 1) begin : g_filter
       for (k = 0; k < BNQ_NTAPS; k = k + 1) begin : g_tap
         assign mimo_taps_s1[(BNQ_NTAPS*f+k)*2*BNQ_TAP_W+:2*BNQ_TAP_W] =
             mimo_tapmask_s1[k] ? adapt_taps[(BNQ_NTAPS*f+k)*2*BNQ_TAP_W+:2*BNQ_TAP_W]
@@ -299,17 +309,33 @@ module bnq_mimo (
   assign mimo_snap = mimo_vld_s1 && mimo_tag_s1[BNQ_TAG_SNAP];
   assign mimo_taps_used = mimo_taps_s1;
 
+  // TAPS THE LANES BUILD
+  wire [MIMO_LANE_TAPS_W-1:0] mimo_lane_taps_s1;
+
+  generate
+    for (f = 0; f < MIMO_FILTERS; f = f + 1) begin : g_lane_filter
+      for (k = 0; k < TAPS; k = k + 1) begin : g_tap
+        assign mimo_lane_taps_s1[(TAPS*f+k)*2*BNQ_TAP_W+:2*BNQ_TAP_W] =
+            mimo_taps_s1[(BNQ_NTAPS*f+MIMO_TAP_FIRST+k)*2*BNQ_TAP_W+:2*BNQ_TAP_W];
+      end
+    end
+  endgenerate
+
   // BUTTERFLY LANES
-  wire [BNQ_LANES*MIMO_LANE_DATA_W-1:0] mimo_lane_y_s5;
-  wire [BNQ_LANES*BNQ_POLS*2-1:0] mimo_lane_clip_s5;
+  wire [MIMO_DATA_W-1:0] mimo_lane_y_s5;
+  wire [LANES*BNQ_POLS*2-1:0] mimo_lane_clip_s5;
 
   genvar lane;
   generate
-    for (lane = 0; lane < BNQ_LANES; lane = lane + 1) begin : g_lane
-      bnq_mimo_lane u_lane (
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      localparam MIMO_LANE_BASE = (2 * lane + MIMO_LANE_SKIP) * MIMO_GROUP_W;
+
+      bnq_mimo_lane #(
+          .TAPS(TAPS)
+      ) u_lane (
           .clk              (clk),
-          .mimo_win_s1      (mimo_win_s1[2*lane*MIMO_GROUP_W+:MIMO_LANE_WIN*MIMO_GROUP_W]),
-          .mimo_taps_s1     (mimo_taps_s1),
+          .mimo_win_s1      (mimo_win_s1[MIMO_LANE_BASE+:MIMO_LANE_WIN_W]),
+          .mimo_taps_s1     (mimo_lane_taps_s1),
           .mimo_lane_y_s5   (mimo_lane_y_s5[lane*MIMO_LANE_DATA_W+:MIMO_LANE_DATA_W]),
           .mimo_lane_clip_s5(mimo_lane_clip_s5[lane*BNQ_POLS*2+:BNQ_POLS*2])
       );
@@ -342,19 +368,19 @@ module bnq_mimo (
   end
 
   // STAGE 6: OUTPUT
-  reg                          mimo_vld_s6;
-  reg     [     BNQ_TAG_W-1:0] mimo_tag_s6;
-  reg     [BNQ_SYM_DATA_W-1:0] mimo_data_s6;
-  reg     [ BNQ_SAT_CNT_W-1:0] mimo_sat_s6;
-  reg     [BNQ_SYM_DATA_W-1:0] mimo_data_next;
-  reg     [ BNQ_SAT_CNT_W-1:0] mimo_sat_next;
-  integer                      lane_i;
-  integer                      comp;
+  reg                         mimo_vld_s6;
+  reg     [    BNQ_TAG_W-1:0] mimo_tag_s6;
+  reg     [  MIMO_DATA_W-1:0] mimo_data_s6;
+  reg     [BNQ_SAT_CNT_W-1:0] mimo_sat_s6;
+  reg     [  MIMO_DATA_W-1:0] mimo_data_next;
+  reg     [BNQ_SAT_CNT_W-1:0] mimo_sat_next;
+  integer                     lane_i;
+  integer                     comp;
 
   always @* begin
-    mimo_data_next = {BNQ_SYM_DATA_W{1'b0}};
+    mimo_data_next = {MIMO_DATA_W{1'b0}};
     mimo_sat_next  = {BNQ_SAT_CNT_W{1'b0}};
-    for (lane_i = 0; lane_i < BNQ_LANES; lane_i = lane_i + 1) begin
+    for (lane_i = 0; lane_i < LANES; lane_i = lane_i + 1) begin
       if (mimo_lanes_pipe_q[MIMO_DEPTH][lane_i]) begin
         mimo_data_next[lane_i*MIMO_LANE_DATA_W+:MIMO_LANE_DATA_W] = mimo_lane_y_s5[lane_i*MIMO_LANE_DATA_W+:MIMO_LANE_DATA_W];
         for (comp = 0; comp < BNQ_POLS * 2; comp = comp + 1) begin
@@ -368,7 +394,7 @@ module bnq_mimo (
     if (!rst_n) begin
       mimo_vld_s6  <= 1'b0;
       mimo_tag_s6  <= {BNQ_TAG_W{1'b0}};
-      mimo_data_s6 <= {BNQ_SYM_DATA_W{1'b0}};
+      mimo_data_s6 <= {MIMO_DATA_W{1'b0}};
       mimo_sat_s6  <= {BNQ_SAT_CNT_W{1'b0}};
     end else begin
       mimo_vld_s6  <= mimo_vld_pipe_q[MIMO_DEPTH];
