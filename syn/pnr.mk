@@ -7,7 +7,9 @@ PNR_FILES ?= $(TEST_CHIP_F)
 # Parameters of the unit as NAME=VALUE, for a unit that is instantiated with other values than its
 # defaults (make pnr PNR_UNIT=bnq_cpr_fd PNR_PARAMS=DECISION_AIDED=1). Each set has its own folder.
 PNR_PARAMS ?=
-PNR_NAME = $(PNR_UNIT)$(subst =,,$(addprefix _,$(PNR_PARAMS)))
+PNR_EMPTY :=
+PNR_SPACE := $(PNR_EMPTY) $(PNR_EMPTY)
+PNR_NAME = $(PNR_UNIT)$(subst $(PNR_SPACE),,$(subst =,,$(addprefix _,$(PNR_PARAMS))))
 
 # A unit of a few cells gets a lower utilization, because the taps take most of a tiny core. A unit
 # with far more ports than cells gets one that leaves room for its pins on the die edge (bnq_mlp_tile
