@@ -19,15 +19,6 @@ PNR_UTILIZATION_bnq_mlp_tile := 2.5
 PNR_UTILIZATION_bnq_csr := 30
 PNR_UTILIZATION_bnq_adapt_switch := 25
 
-# Register-file macros with their pins close to the logic or the core ring need a wider halo than
-# the default 2 um. With it, the router left 119 spacing faults and shorts on M4 and M5 beside the
-# release memory pins of bnq_out, and 23 cut and spacing faults beside the queue memory of
-# bnq_adapt_queue, so these units get a wider halo and more room.
-PNR_UTILIZATION_bnq_out := 25
-PNR_MACRO_HALO_bnq_out := 6 6
-PNR_UTILIZATION_bnq_adapt_queue := 25
-PNR_MACRO_HALO_bnq_adapt_queue := 6 6
-
 PNR_UTILIZATION := $(or $(PNR_UTILIZATION_$(PNR_UNIT)),40)
 PNR_MACRO_HALO := $(or $(PNR_MACRO_HALO_$(PNR_UNIT)),2 2)
 
