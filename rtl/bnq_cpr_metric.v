@@ -1,4 +1,4 @@
-// Blind phase search distances of one symbol at all 64 test phases.
+// Blind phase search distances of one symbol at its test phases.
 module bnq_cpr_metric (
     clk,
     sym_re,
@@ -10,7 +10,7 @@ module bnq_cpr_metric (
 
   `include "bnq_defs.vh"
 
-  localparam PHASES = 64;
+  parameter PHASES = 64;  // phases 0 to PHASES-1 are built
 
   input wire clk;
   input wire [BNQ_SYM_W-1:0] sym_re;
