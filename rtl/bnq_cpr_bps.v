@@ -19,7 +19,9 @@ module bnq_cpr_bps (
 
   `include "bnq_defs.vh"
 
-  localparam PHASES = 64;
+  parameter PHASES = 64;  // phases 0 to PHASES-1 are built
+  parameter LANES = BNQ_LANES;  // lanes of a slot that reach the search
+
   localparam PHASE_IDX_W = 6;
   localparam LOOP_W = BNQ_NCO_W + 5;  // frequency, block start and end, block number, generation
 
@@ -39,12 +41,16 @@ module bnq_cpr_bps (
   output wire [LOOP_W-1:0] bps_loop;
   output wire [BNQ_POLS*PHASE_IDX_W-1:0] bps_phase;
 
-  localparam SYMS = BNQ_LANES * BNQ_POLS;
+  localparam SYMS = LANES * BNQ_POLS;
   localparam POINTS = BNQ_POLS * PHASES;
   localparam METRIC_DELAY = 4;
   localparam SLOT_SUM_W = BNQ_DIST_W + 2;  // up to four symbols
   localparam WIN_W = 16;  // up to 64 symbols
   localparam ARGMIN_W = WIN_W + 1;  // excluded phases carry the top bit
+  localparam GROUP_SIZE = 8;  // phases of one first-stage arg-min tree
+  localparam GROUPS = 1 << $clog2((PHASES + GROUP_SIZE - 1) / GROUP_SIZE);
+  localparam GROUP_NODES = GROUPS - 1;
+  localparam TREE_PHASES = GROUPS * GROUP_SIZE;
   localparam HIST_DEPTH = 128;
   localparam POS_W = 7;
   localparam FILL_W = 8;
@@ -135,7 +141,9 @@ module bnq_cpr_bps (
   genvar sym;
   generate
     for (sym = 0; sym < SYMS; sym = sym + 1) begin : g_metric
-      bnq_cpr_metric u_metric (
+      bnq_cpr_metric #(
+          .PHASES(PHASES)
+      ) u_metric (
           .clk      (clk),
           .sym_re   (nco_data[(2*sym)*BNQ_SYM_W+:BNQ_SYM_W]),
           .sym_im   (nco_data[(2*sym+1)*BNQ_SYM_W+:BNQ_SYM_W]),
@@ -193,8 +201,12 @@ module bnq_cpr_bps (
       wire [SLOT_SUM_W-1:0] lane_dist[0:BNQ_LANES-1];
       genvar lane;
       for (lane = 0; lane < BNQ_LANES; lane = lane + 1) begin : g_lane
-        assign lane_dist[lane] = met_lanes_q[METRIC_DELAY-1][lane] ?
-            {2'b00, met_dist[2*lane+POL][PHASE*BNQ_DIST_W+:BNQ_DIST_W]} : {SLOT_SUM_W{1'b0}};
+        if (lane < LANES) begin : g_built
+          assign lane_dist[lane] = met_lanes_q[METRIC_DELAY-1][lane] ?
+              {2'b00, met_dist[2*lane+POL][PHASE*BNQ_DIST_W+:BNQ_DIST_W]} : {SLOT_SUM_W{1'b0}};
+        end else begin : g_unbuilt
+          assign lane_dist[lane] = {SLOT_SUM_W{1'b0}};
+        end
       end
 
       // Pads carry no slot sum.
@@ -447,23 +459,40 @@ module bnq_cpr_bps (
   endgenerate
 
   // ARG-MIN
-  // Phases outside the active grid of P carry the top bit, so they never win, and a tie keeps the lower index.
+  // Phases outside the active grid of P, and phases that are not built, carry the top bit, so they never win,
+  // and a tie keeps the lower index.
   wire [  BNQ_CFG_W-1:0] sums_cfg;
   wire [            1:0] sums_p;
-  reg  [   ARGMIN_W-1:0] min1_value_q [0:2*8-1];
-  reg  [PHASE_IDX_W-1:0] min1_index_q [0:2*8-1];
+  wire [   ARGMIN_W-1:0] arg_value    [0:BNQ_POLS*TREE_PHASES-1];
+  reg  [   ARGMIN_W-1:0] min1_value_q [     0:BNQ_POLS*GROUPS-1];
+  reg  [PHASE_IDX_W-1:0] min1_index_q [     0:BNQ_POLS*GROUPS-1];
   reg                    min1_valid_q;
   reg  [      POS_W-1:0] min1_pos_q;
 
   assign sums_cfg = sums_epoch_q ? csr_cfg1 : csr_cfg0;
   assign sums_p   = sums_cfg[BNQ_CFG_BPS_P+:2];
 
+  generate
+    for (point = 0; point < BNQ_POLS * TREE_PHASES; point = point + 1) begin : g_arg_value
+      localparam POL = point / TREE_PHASES;
+      localparam [PHASE_IDX_W-1:0] PHASE = point % TREE_PHASES;
+      if (point % TREE_PHASES < PHASES) begin : g_built
+        assign arg_value[point] = {
+          (sums_p == 2'd0 && PHASE[1:0] != 2'd0) || (sums_p == 2'd1 && PHASE[0]),
+          win_sum_q[POL*PHASES+PHASE]
+        };
+      end else begin : g_unbuilt
+        assign arg_value[point] = {ARGMIN_W{1'b1}};
+      end
+    end
+  endgenerate
+
   genvar pol;
   genvar group;
   generate
     for (pol = 0; pol < BNQ_POLS; pol = pol + 1) begin : g_min1_pol
-      for (group = 0; group < 8; group = group + 1) begin : g_min1_group
-        localparam [PHASE_IDX_W-1:0] BASE = group * 8;
+      for (group = 0; group < GROUPS; group = group + 1) begin : g_min1_group
+        localparam [PHASE_IDX_W-1:0] BASE = group * GROUP_SIZE;
         reg [ARGMIN_W-1:0] value[0:14];
         reg [PHASE_IDX_W-1:0] index[0:14];
         integer leaf;
@@ -472,10 +501,7 @@ module bnq_cpr_bps (
         always @* begin
           for (leaf = 0; leaf < 8; leaf = leaf + 1) begin
             index[leaf] = BASE + leaf[PHASE_IDX_W-1:0];
-            value[leaf] = {
-              (sums_p == 2'd0 && index[leaf][1:0] != 2'd0) || (sums_p == 2'd1 && index[leaf][0]),
-              win_sum_q[pol*PHASES+group*8+leaf]
-            };
+            value[leaf] = arg_value[pol*TREE_PHASES+group*GROUP_SIZE+leaf];
           end
           for (node = 0; node < 7; node = node + 1) begin
             if (value[2*node+1] < value[2*node]) begin
@@ -489,8 +515,8 @@ module bnq_cpr_bps (
         end
 
         always @(posedge clk) begin
-          min1_value_q[pol*8+group] <= value[14];
-          min1_index_q[pol*8+group] <= index[14];
+          min1_value_q[pol*GROUPS+group] <= value[14];
+          min1_index_q[pol*GROUPS+group] <= index[14];
         end
       end
     end
@@ -501,29 +527,29 @@ module bnq_cpr_bps (
 
   generate
     for (pol = 0; pol < BNQ_POLS; pol = pol + 1) begin : g_min2_pol
-      reg [ARGMIN_W-1:0] value[0:14];
-      reg [PHASE_IDX_W-1:0] index[0:14];
+      reg [ARGMIN_W-1:0] value[0:GROUPS+GROUP_NODES-1];
+      reg [PHASE_IDX_W-1:0] index[0:GROUPS+GROUP_NODES-1];
       integer leaf;
       integer node;
 
       always @* begin
-        for (leaf = 0; leaf < 8; leaf = leaf + 1) begin
-          value[leaf] = min1_value_q[pol*8+leaf];
-          index[leaf] = min1_index_q[pol*8+leaf];
+        for (leaf = 0; leaf < GROUPS; leaf = leaf + 1) begin
+          value[leaf] = min1_value_q[pol*GROUPS+leaf];
+          index[leaf] = min1_index_q[pol*GROUPS+leaf];
         end
-        for (node = 0; node < 7; node = node + 1) begin
+        for (node = 0; node < GROUP_NODES; node = node + 1) begin
           if (value[2*node+1] < value[2*node]) begin
-            value[8+node] = value[2*node+1];
-            index[8+node] = index[2*node+1];
+            value[GROUPS+node] = value[2*node+1];
+            index[GROUPS+node] = index[2*node+1];
           end else begin
-            value[8+node] = value[2*node];
-            index[8+node] = index[2*node];
+            value[GROUPS+node] = value[2*node];
+            index[GROUPS+node] = index[2*node];
           end
         end
       end
 
       always @(posedge clk) begin
-        min2_index_q[pol] <= index[14];
+        min2_index_q[pol] <= index[GROUPS+GROUP_NODES-1];
       end
     end
   endgenerate
