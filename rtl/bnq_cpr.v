@@ -26,6 +26,9 @@ module bnq_cpr (
 
   `include "bnq_defs.vh"
 
+  parameter PHASES = 64;  // test phases built in the phase search
+  parameter LANES = BNQ_LANES;  // lanes of a slot that reach the phase search
+
   localparam PHASE_IDX_W = 6;
   localparam LOOP_W = BNQ_NCO_W + 5;
 
@@ -186,7 +189,10 @@ module bnq_cpr (
       {dec_upd_gen, dec_upd_src, dec_upd_freq, dec_upd_step};
   assign cpr_sat_loop = quad_sat_loop + dec_sat_loop;
 
-  bnq_cpr_bps u_bps (
+  bnq_cpr_bps #(
+      .PHASES(PHASES),
+      .LANES (LANES)
+  ) u_bps (
       .clk          (clk),
       .rst_n        (rst_n),
       .csr_cfg0     (csr_cfg0),
