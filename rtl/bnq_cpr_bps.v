@@ -475,10 +475,10 @@ module bnq_cpr_bps (
   generate
     for (point = 0; point < BNQ_POLS * TREE_PHASES; point = point + 1) begin : g_arg_value
       localparam POL = point / TREE_PHASES;
-      localparam [PHASE_IDX_W-1:0] PHASE = point % TREE_PHASES;
-      if (point % TREE_PHASES < PHASES) begin : g_built
+      localparam PHASE = point % TREE_PHASES;
+      if (PHASE < PHASES) begin : g_built
         assign arg_value[point] = {
-          (sums_p == 2'd0 && PHASE[1:0] != 2'd0) || (sums_p == 2'd1 && PHASE[0]),
+          (sums_p == 2'd0 && PHASE % 4 != 0) || (sums_p == 2'd1 && PHASE % 2 != 0),
           win_sum_q[POL*PHASES+PHASE]
         };
       end else begin : g_unbuilt
