@@ -39,6 +39,8 @@ export PLACE_DENSITY = 0.60
 
 # HOLD
 export POST_CTS_TCL = $(PROJECT_DIR)/syn/pnr_hold.tcl
+PNR_HOLD_MARGIN ?= 0
+export HOLD_SLACK_MARGIN = $(PNR_HOLD_MARGIN)
 
 # REPORTS
 # The final report step also writes the sign-off figures that syn/pnr_check.py reads.

@@ -19,8 +19,14 @@ PNR_UTILIZATION_bnq_mlp_tile := 2.5
 PNR_UTILIZATION_bnq_csr := 30
 PNR_UTILIZATION_bnq_adapt_switch := 25
 
+# Hold repair works to a margin in ps. A unit whose fast-corner hold slack ended just below zero after
+# routing, where clock skew grew after the repair, gets a margin.
+PNR_HOLD_MARGIN_bnq_cpr_metric := 10
+PNR_HOLD_MARGIN_bnq_cpr_bps := 10
+
 PNR_UTILIZATION := $(or $(PNR_UTILIZATION_$(PNR_UNIT)),40)
 PNR_MACRO_HALO := $(or $(PNR_MACRO_HALO_$(PNR_UNIT)),2 2)
+PNR_HOLD_MARGIN := $(or $(PNR_HOLD_MARGIN_$(PNR_UNIT)),0)
 
 PNR_CONFIG := syn/config.mk
 PNR_WORK = $(abspath $(BUILD))/pnr/$(PNR_NAME)
@@ -30,7 +36,7 @@ PNR_RESULTS = $(PNR_WORK)/results/asap7/$(PNR_UNIT)/base
 PNR_REPORTS = $(PNR_WORK)/reports/asap7/$(PNR_UNIT)/base
 PNR_LOGS = $(PNR_WORK)/logs/asap7/$(PNR_UNIT)/base
 PNR_EQ_DIR = $(PNR_WORK)/eq
-export PNR_UNIT PNR_WORK PNR_UTILIZATION PNR_MACRO_HALO
+export PNR_UNIT PNR_WORK PNR_UTILIZATION PNR_MACRO_HALO PNR_HOLD_MARGIN
 
 .PHONY: pnr pnr-synth pnr-layout pnr-check pnr-eq
 
