@@ -1,5 +1,7 @@
 // Tap adaptation of the MIMO equalizer: live taps, block gradients, DD switch and the update schedule.
-module bnq_adapt (
+module bnq_adapt #(
+    parameter NTAPS = 15  // taps built per filter, odd, centered on the middle tap
+) (
     clk,
     rst_n,
     csr_cfg0,
@@ -45,7 +47,14 @@ module bnq_adapt (
 
   // SIZES
   localparam ADAPT_FILTERS = 4;
-  localparam ADAPT_REALS = ADAPT_FILTERS * BNQ_NTAPS * 2;
+  localparam ADAPT_REALS = ADAPT_FILTERS * NTAPS * 2;
+  localparam ADAPT_FULL_REALS = ADAPT_FILTERS * BNQ_NTAPS * 2;
+  localparam ADAPT_CENTER = (NTAPS - 1) / 2;
+  localparam ADAPT_TAP_FIRST = BNQ_TAP_CENTER - ADAPT_CENTER;  // first tap built
+  localparam ADAPT_TAPS_W = ADAPT_REALS * BNQ_TAP_W;
+  localparam ADAPT_SAMPLE_W = BNQ_POLS * 2 * BNQ_AGC_W;  // regressor entry of one tap
+  localparam ADAPT_REGR_W = NTAPS * ADAPT_SAMPLE_W;
+  localparam ADAPT_REGR_FIRST = ADAPT_TAP_FIRST * ADAPT_SAMPLE_W;
   localparam ADAPT_OFF_W = 14;  // slot offset in the epoch, wide enough for the block index mod 4
   localparam ADAPT_BLK_W = 3;
   localparam ADAPT_MU_W = 5;
@@ -143,13 +152,41 @@ module bnq_adapt (
     end
   end
 
+  // TAPS BUILT
+  // A build of fewer taps keeps the middle taps of each filter. The taps left out read as zero, as
+  // they do when NTAPS of the configuration leaves them out.
+  wire [ADAPT_TAPS_W-1:0] adapt_csr_taps;
+  wire [ADAPT_TAPS_W-1:0] adapt_cur_taps;
+  wire [  BNQ_TAPS_W-1:0] adapt_sing_taps;
+  wire [ADAPT_REGR_W-1:0] adapt_take_regr;
+
+  genvar full_i;
+  generate
+    for (full_i = 0; full_i < ADAPT_FULL_REALS; full_i = full_i + 1) begin : g_full
+      localparam ADAPT_FULL_K = (full_i / 2) % BNQ_NTAPS;
+      localparam ADAPT_BUILT = (ADAPT_FULL_K >= ADAPT_TAP_FIRST) && (ADAPT_FULL_K < ADAPT_TAP_FIRST + NTAPS);
+      localparam ADAPT_REAL = ((full_i / (2 * BNQ_NTAPS)) * NTAPS + ADAPT_FULL_K - ADAPT_TAP_FIRST) * 2 + full_i % 2;
+
+      if (ADAPT_BUILT) begin : g_built
+        assign adapt_csr_taps[ADAPT_REAL*BNQ_TAP_W+:BNQ_TAP_W] = csr_taps[full_i*BNQ_TAP_W+:BNQ_TAP_W];
+        assign adapt_taps[full_i*BNQ_TAP_W+:BNQ_TAP_W] = adapt_live_q[ADAPT_REAL][BNQ_TACC_W-1:BNQ_TACC_FRAC];
+        assign adapt_sing_taps[full_i*BNQ_TAP_W+:BNQ_TAP_W] = adapt_cur_taps[ADAPT_REAL*BNQ_TAP_W+:BNQ_TAP_W];
+      end else begin : g_left_out
+        assign adapt_taps[full_i*BNQ_TAP_W+:BNQ_TAP_W] = {BNQ_TAP_W{1'b0}};
+        assign adapt_sing_taps[full_i*BNQ_TAP_W+:BNQ_TAP_W] = {BNQ_TAP_W{1'b0}};
+      end
+    end
+  endgenerate
+
+  assign adapt_take_regr = mimo_regr[ADAPT_REGR_FIRST+:ADAPT_REGR_W];
+
   // LIVE TAPS
   // A load or an update changes the taps at the edge that ends the take, so the taken slot uses them.
   genvar real_i;
   generate
     for (real_i = 0; real_i < ADAPT_REALS; real_i = real_i + 1) begin : g_live
-      localparam ADAPT_K = (real_i / 2) % BNQ_NTAPS;
-      localparam ADAPT_DIST = (ADAPT_K > BNQ_TAP_CENTER) ? ADAPT_K - BNQ_TAP_CENTER : BNQ_TAP_CENTER - ADAPT_K;
+      localparam ADAPT_K = (real_i / 2) % NTAPS;
+      localparam ADAPT_DIST = (ADAPT_K > ADAPT_CENTER) ? ADAPT_K - ADAPT_CENTER : ADAPT_CENTER - ADAPT_K;
       wire adapt_used;
 
       assign adapt_used = (2 * ADAPT_DIST + 1) <= adapt_take_ntaps;
@@ -159,15 +196,13 @@ module bnq_adapt (
           adapt_live_q[real_i] <= {BNQ_TACC_W{1'b0}};
         end else if (adapt_take_load) begin
           adapt_live_q[real_i] <= adapt_used
-              ? {csr_taps[real_i*BNQ_TAP_W+:BNQ_TAP_W], {BNQ_TACC_FRAC{1'b0}}} : {BNQ_TACC_W{1'b0}};
+              ? {adapt_csr_taps[real_i*BNQ_TAP_W+:BNQ_TAP_W], {BNQ_TACC_FRAC{1'b0}}} : {BNQ_TACC_W{1'b0}};
         end else if (adapt_take_apply) begin
           adapt_live_q[real_i] <= adapt_pend[real_i*BNQ_TACC_W+:BNQ_TACC_W];
         end
       end
 
       assign adapt_live[real_i*BNQ_TACC_W+:BNQ_TACC_W] = adapt_live_q[real_i];
-
-      assign adapt_taps[real_i*BNQ_TAP_W+:BNQ_TAP_W] = adapt_live_q[real_i][BNQ_TACC_W-1:BNQ_TACC_FRAC];
     end
   endgenerate
 
@@ -177,16 +212,16 @@ module bnq_adapt (
   reg  [ADAPT_FIFO_AW-1:0] adapt_wr_ptr_q;
   wire                     adapt_fifo_re;
   wire [ADAPT_FIFO_AW-1:0] adapt_fifo_raddr;
-  wire [   BNQ_REGR_W-1:0] adapt_regr_s7;
+  wire [ ADAPT_REGR_W-1:0] adapt_regr_s7;
 
   bnq_ram_1r1w #(
       .DEPTH(ADAPT_FIFO_DEPTH),
-      .WIDTH(BNQ_REGR_W)
+      .WIDTH(ADAPT_REGR_W)
   ) u_regr_fifo (
       .clk  (clk),
       .we   (adapt_take_data),
       .waddr(adapt_wr_ptr_q),
-      .wdata(mimo_regr),
+      .wdata(adapt_take_regr),
       .re   (adapt_fifo_re),
       .raddr(adapt_fifo_raddr),
       .rdata(adapt_regr_s7)
@@ -454,7 +489,8 @@ module bnq_adapt (
   wire [ADAPT_REALS*ADAPT_G_W-1:0] adapt_grad;
 
   bnq_adapt_grad #(
-      .GRAD_W(ADAPT_G_W)
+      .GRAD_W(ADAPT_G_W),
+      .NTAPS (NTAPS)
   ) u_grad (
       .clk          (clk),
       .grad_valid_s8(adapt_ctl_q[8][CTL_VALID]),
@@ -485,16 +521,15 @@ module bnq_adapt (
   // An epoch start reloads the accumulators from the live taps. While a singularity check still reads
   // them, the reload waits for its decision, which is safe because the next block end is at least 32
   // slots away.
-  wire                  adapt_block_end;
-  wire                  adapt_cur_reset;
-  wire                  adapt_sing_busy;
-  wire                  adapt_sing_done;
-  wire                  adapt_sing_hit;
-  wire                  adapt_sing_free;
-  wire                  adapt_rebuild;
-  reg                   adapt_reset_wait_q;
-  wire [BNQ_TAPS_W-1:0] adapt_cur_taps;
-  wire                  adapt_hand_over;
+  wire adapt_block_end;
+  wire adapt_cur_reset;
+  wire adapt_sing_busy;
+  wire adapt_sing_done;
+  wire adapt_sing_hit;
+  wire adapt_sing_free;
+  wire adapt_rebuild;
+  reg  adapt_reset_wait_q;
+  wire adapt_hand_over;
 
   assign adapt_block_end = adapt_ctl_q[10][CTL_VALID] && adapt_ctl_q[10][CTL_LAST] && adapt_en_s10;
   assign adapt_sing_free = !adapt_sing_busy || adapt_sing_done;
@@ -515,7 +550,8 @@ module bnq_adapt (
   end
 
   bnq_adapt_tap #(
-      .GRAD_W(ADAPT_G_W)
+      .GRAD_W(ADAPT_G_W),
+      .NTAPS (NTAPS)
   ) u_tap (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -538,7 +574,7 @@ module bnq_adapt (
       .rst_n     (rst_n),
       .sing_start(adapt_block_end && adapt_sing_en_s10),
       .sing_thr  (adapt_sing_thr_s10),
-      .sing_taps (adapt_cur_taps),
+      .sing_taps (adapt_sing_taps),
       .sing_busy (adapt_sing_busy),
       .sing_done (adapt_sing_done),
       .sing_hit  (adapt_sing_hit)

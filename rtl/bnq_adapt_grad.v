@@ -1,6 +1,7 @@
 // Block gradients of the adaptation: error times conjugate regressor, summed over each block.
 module bnq_adapt_grad #(
-    parameter GRAD_W = 36
+    parameter GRAD_W = 36,
+    parameter NTAPS  = 15   // taps built per filter
 ) (
     clk,
     grad_valid_s8,
@@ -12,14 +13,16 @@ module bnq_adapt_grad #(
 
   `include "bnq_defs.vh"
 
-  localparam GRAD_REALS = 4 * BNQ_NTAPS * 2;
+  localparam GRAD_FILTERS = 4;
+  localparam GRAD_REALS = GRAD_FILTERS * NTAPS * 2;
+  localparam GRAD_REGR_W = NTAPS * BNQ_POLS * 2 * BNQ_AGC_W;
   localparam GRAD_PROD_W = BNQ_ERR_W + BNQ_AGC_W;
 
   input wire clk;
   input wire grad_valid_s8;
   input wire grad_first_s8;  // the slot starts a block
   input wire [BNQ_POLS*2*BNQ_ERR_W-1:0] grad_e_s7;
-  input wire [BNQ_REGR_W-1:0] grad_regr_s7;
+  input wire [GRAD_REGR_W-1:0] grad_regr_s7;
   output wire [GRAD_REALS*GRAD_W-1:0] grad_sum;
 
   // STAGE 8: PRODUCTS
@@ -30,8 +33,8 @@ module bnq_adapt_grad #(
   generate
     for (q = 0; q < BNQ_POLS; q = q + 1) begin : g_grad_out
       for (p = 0; p < BNQ_POLS; p = p + 1) begin : g_grad_in
-        for (k = 0; k < BNQ_NTAPS; k = k + 1) begin : g_grad_tap
-          localparam GRAD_RE = ((2 * q + p) * BNQ_NTAPS + k) * 2;
+        for (k = 0; k < NTAPS; k = k + 1) begin : g_grad_tap
+          localparam GRAD_RE = ((2 * q + p) * NTAPS + k) * 2;
           localparam GRAD_E = q * 2 * BNQ_ERR_W;
           localparam GRAD_X = (2 * k + p) * 2 * BNQ_AGC_W;
           wire signed [BNQ_ERR_W-1:0] grad_er;

@@ -1,6 +1,7 @@
 // Tap accumulators of the adaptation: block update with clamp, Y rebuild and the pending set.
 module bnq_adapt_tap #(
-    parameter GRAD_W = 36
+    parameter GRAD_W = 36,
+    parameter NTAPS  = 15   // taps built per filter, odd, centered on the middle tap
 ) (
     clk,
     rst_n,
@@ -19,7 +20,10 @@ module bnq_adapt_tap #(
 
   `include "bnq_defs.vh"
 
-  localparam TAP_REALS = 4 * BNQ_NTAPS * 2;
+  localparam TAP_FILTERS = 4;
+  localparam TAP_REALS = TAP_FILTERS * NTAPS * 2;
+  localparam TAP_CENTER = (NTAPS - 1) / 2;
+  localparam TAP_TAPS_W = TAP_REALS * BNQ_TAP_W;
   localparam TAP_MU_W = 5;
   localparam TAP_DELTA_W = BNQ_TACC_W + 2;  // anything wider clamps the same way
   localparam TAP_SUM_W = TAP_DELTA_W + 1;
@@ -40,7 +44,7 @@ module bnq_adapt_tap #(
   input wire [TAP_REALS*BNQ_TACC_W-1:0] tap_live;
   input wire tap_rebuild;  // Y taps become the complement of the X taps
   input wire tap_hand_over;  // the accumulators go to the pending set
-  output wire [BNQ_TAPS_W-1:0] tap_cur_taps;
+  output wire [TAP_TAPS_W-1:0] tap_cur_taps;
   output wire [TAP_REALS*BNQ_TACC_W-1:0] tap_pend;
   output wire [BNQ_LOOP_CNT_W-1:0] tap_sat_loop;
 
@@ -62,13 +66,13 @@ module bnq_adapt_tap #(
   genvar real_i;
   generate
     for (real_i = 0; real_i < TAP_REALS; real_i = real_i + 1) begin : g_acc
-      localparam TAP_F = real_i / (2 * BNQ_NTAPS);
-      localparam TAP_K = (real_i / 2) % BNQ_NTAPS;
+      localparam TAP_F = real_i / (2 * NTAPS);
+      localparam TAP_K = (real_i / 2) % NTAPS;
       localparam TAP_C = real_i % 2;
-      localparam TAP_DIST = (TAP_K > BNQ_TAP_CENTER) ? TAP_K - BNQ_TAP_CENTER : BNQ_TAP_CENTER - TAP_K;
+      localparam TAP_DIST = (TAP_K > TAP_CENTER) ? TAP_K - TAP_CENTER : TAP_CENTER - TAP_K;
       // Orthogonal complement: h_yx[k] = -conj(h_xy[14-k]), h_yy[k] = conj(h_xx[14-k]).
       localparam TAP_Y = TAP_F >= 2;
-      localparam TAP_SRC = ((TAP_F == 2 ? 1 : 0) * BNQ_NTAPS + (BNQ_NTAPS - 1 - TAP_K)) * 2 + TAP_C;
+      localparam TAP_SRC = ((TAP_F == 2 ? 1 : 0) * NTAPS + (NTAPS - 1 - TAP_K)) * 2 + TAP_C;
       localparam TAP_NEG = (TAP_F == 2 && TAP_C == 0) || (TAP_F == 3 && TAP_C == 1);
       wire signed [GRAD_W-1:0] tap_step;
       reg [TAP_DELTA_W-1:0] tap_delta_q;
