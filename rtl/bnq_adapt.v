@@ -1,6 +1,6 @@
 // Tap adaptation of the MIMO equalizer: live taps, block gradients, DD switch and the update schedule.
 module bnq_adapt #(
-    parameter NTAPS = 15  // taps built per filter, odd, centered on the middle tap
+    parameter TAPS = 15  // taps built per filter, odd, centered on the middle tap
 ) (
     clk,
     rst_n,
@@ -47,13 +47,13 @@ module bnq_adapt #(
 
   // SIZES
   localparam ADAPT_FILTERS = 4;
-  localparam ADAPT_REALS = ADAPT_FILTERS * NTAPS * 2;
+  localparam ADAPT_REALS = ADAPT_FILTERS * TAPS * 2;
   localparam ADAPT_FULL_REALS = ADAPT_FILTERS * BNQ_NTAPS * 2;
-  localparam ADAPT_CENTER = (NTAPS - 1) / 2;
+  localparam ADAPT_CENTER = (TAPS - 1) / 2;
   localparam ADAPT_TAP_FIRST = BNQ_TAP_CENTER - ADAPT_CENTER;  // first tap built
   localparam ADAPT_TAPS_W = ADAPT_REALS * BNQ_TAP_W;
   localparam ADAPT_SAMPLE_W = BNQ_POLS * 2 * BNQ_AGC_W;  // regressor entry of one tap
-  localparam ADAPT_REGR_W = NTAPS * ADAPT_SAMPLE_W;
+  localparam ADAPT_REGR_W = TAPS * ADAPT_SAMPLE_W;
   localparam ADAPT_REGR_FIRST = ADAPT_TAP_FIRST * ADAPT_SAMPLE_W;
   localparam ADAPT_OFF_W = 14;  // slot offset in the epoch, wide enough for the block index mod 4
   localparam ADAPT_BLK_W = 3;
@@ -154,7 +154,7 @@ module bnq_adapt #(
 
   // TAPS BUILT
   // A build of fewer taps keeps the middle taps of each filter. The taps left out read as zero, as
-  // they do when NTAPS of the configuration leaves them out.
+  // they do when EQ.NTAPS leaves them out.
   wire [ADAPT_TAPS_W-1:0] adapt_csr_taps;
   wire [ADAPT_TAPS_W-1:0] adapt_cur_taps;
   wire [  BNQ_TAPS_W-1:0] adapt_sing_taps;
@@ -164,8 +164,8 @@ module bnq_adapt #(
   generate
     for (full_i = 0; full_i < ADAPT_FULL_REALS; full_i = full_i + 1) begin : g_full
       localparam ADAPT_FULL_K = (full_i / 2) % BNQ_NTAPS;
-      localparam ADAPT_BUILT = (ADAPT_FULL_K >= ADAPT_TAP_FIRST) && (ADAPT_FULL_K < ADAPT_TAP_FIRST + NTAPS);
-      localparam ADAPT_REAL = ((full_i / (2 * BNQ_NTAPS)) * NTAPS + ADAPT_FULL_K - ADAPT_TAP_FIRST) * 2 + full_i % 2;
+      localparam ADAPT_BUILT = (ADAPT_FULL_K >= ADAPT_TAP_FIRST) && (ADAPT_FULL_K < ADAPT_TAP_FIRST + TAPS);
+      localparam ADAPT_REAL = ((full_i / (2 * BNQ_NTAPS)) * TAPS + ADAPT_FULL_K - ADAPT_TAP_FIRST) * 2 + full_i % 2;
 
       if (ADAPT_BUILT) begin : g_built
         assign adapt_csr_taps[ADAPT_REAL*BNQ_TAP_W+:BNQ_TAP_W] = csr_taps[full_i*BNQ_TAP_W+:BNQ_TAP_W];
@@ -185,7 +185,7 @@ module bnq_adapt #(
   genvar real_i;
   generate
     for (real_i = 0; real_i < ADAPT_REALS; real_i = real_i + 1) begin : g_live
-      localparam ADAPT_K = (real_i / 2) % NTAPS;
+      localparam ADAPT_K = (real_i / 2) % TAPS;
       localparam ADAPT_DIST = (ADAPT_K > ADAPT_CENTER) ? ADAPT_K - ADAPT_CENTER : ADAPT_CENTER - ADAPT_K;
       wire adapt_used;
 
@@ -490,7 +490,7 @@ module bnq_adapt #(
 
   bnq_adapt_grad #(
       .GRAD_W(ADAPT_G_W),
-      .NTAPS (NTAPS)
+      .TAPS  (TAPS)
   ) u_grad (
       .clk          (clk),
       .grad_valid_s8(adapt_ctl_q[8][CTL_VALID]),
@@ -551,7 +551,7 @@ module bnq_adapt #(
 
   bnq_adapt_tap #(
       .GRAD_W(ADAPT_G_W),
-      .NTAPS (NTAPS)
+      .TAPS  (TAPS)
   ) u_tap (
       .clk          (clk),
       .rst_n        (rst_n),

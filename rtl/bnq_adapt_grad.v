@@ -1,7 +1,7 @@
 // Block gradients of the adaptation: error times conjugate regressor, summed over each block.
 module bnq_adapt_grad #(
     parameter GRAD_W = 36,
-    parameter NTAPS  = 15   // taps built per filter
+    parameter TAPS   = 15   // taps built per filter
 ) (
     clk,
     grad_valid_s8,
@@ -14,8 +14,8 @@ module bnq_adapt_grad #(
   `include "bnq_defs.vh"
 
   localparam GRAD_FILTERS = 4;
-  localparam GRAD_REALS = GRAD_FILTERS * NTAPS * 2;
-  localparam GRAD_REGR_W = NTAPS * BNQ_POLS * 2 * BNQ_AGC_W;
+  localparam GRAD_REALS = GRAD_FILTERS * TAPS * 2;
+  localparam GRAD_REGR_W = TAPS * BNQ_POLS * 2 * BNQ_AGC_W;
   localparam GRAD_PROD_W = BNQ_ERR_W + BNQ_AGC_W;
 
   input wire clk;
@@ -33,8 +33,8 @@ module bnq_adapt_grad #(
   generate
     for (q = 0; q < BNQ_POLS; q = q + 1) begin : g_grad_out
       for (p = 0; p < BNQ_POLS; p = p + 1) begin : g_grad_in
-        for (k = 0; k < NTAPS; k = k + 1) begin : g_grad_tap
-          localparam GRAD_RE = ((2 * q + p) * NTAPS + k) * 2;
+        for (k = 0; k < TAPS; k = k + 1) begin : g_grad_tap
+          localparam GRAD_RE = ((2 * q + p) * TAPS + k) * 2;
           localparam GRAD_E = q * 2 * BNQ_ERR_W;
           localparam GRAD_X = (2 * k + p) * 2 * BNQ_AGC_W;
           wire signed [BNQ_ERR_W-1:0] grad_er;

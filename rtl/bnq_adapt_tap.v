@@ -1,7 +1,7 @@
 // Tap accumulators of the adaptation: block update with clamp, Y rebuild and the pending set.
 module bnq_adapt_tap #(
     parameter GRAD_W = 36,
-    parameter NTAPS  = 15   // taps built per filter, odd, centered on the middle tap
+    parameter TAPS   = 15   // taps built per filter, odd, centered on the middle tap
 ) (
     clk,
     rst_n,
@@ -21,8 +21,8 @@ module bnq_adapt_tap #(
   `include "bnq_defs.vh"
 
   localparam TAP_FILTERS = 4;
-  localparam TAP_REALS = TAP_FILTERS * NTAPS * 2;
-  localparam TAP_CENTER = (NTAPS - 1) / 2;
+  localparam TAP_REALS = TAP_FILTERS * TAPS * 2;
+  localparam TAP_CENTER = (TAPS - 1) / 2;
   localparam TAP_TAPS_W = TAP_REALS * BNQ_TAP_W;
   localparam TAP_MU_W = 5;
   localparam TAP_DELTA_W = BNQ_TACC_W + 2;  // anything wider clamps the same way
@@ -66,13 +66,13 @@ module bnq_adapt_tap #(
   genvar real_i;
   generate
     for (real_i = 0; real_i < TAP_REALS; real_i = real_i + 1) begin : g_acc
-      localparam TAP_F = real_i / (2 * NTAPS);
-      localparam TAP_K = (real_i / 2) % NTAPS;
+      localparam TAP_F = real_i / (2 * TAPS);
+      localparam TAP_K = (real_i / 2) % TAPS;
       localparam TAP_C = real_i % 2;
       localparam TAP_DIST = (TAP_K > TAP_CENTER) ? TAP_K - TAP_CENTER : TAP_CENTER - TAP_K;
       // Orthogonal complement: h_yx[k] = -conj(h_xy[14-k]), h_yy[k] = conj(h_xx[14-k]).
       localparam TAP_Y = TAP_F >= 2;
-      localparam TAP_SRC = ((TAP_F == 2 ? 1 : 0) * NTAPS + (NTAPS - 1 - TAP_K)) * 2 + TAP_C;
+      localparam TAP_SRC = ((TAP_F == 2 ? 1 : 0) * TAPS + (TAPS - 1 - TAP_K)) * 2 + TAP_C;
       localparam TAP_NEG = (TAP_F == 2 && TAP_C == 0) || (TAP_F == 3 && TAP_C == 1);
       wire signed [GRAD_W-1:0] tap_step;
       reg [TAP_DELTA_W-1:0] tap_delta_q;
