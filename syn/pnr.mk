@@ -7,7 +7,9 @@ PNR_FILES ?= $(TEST_CHIP_F)
 # Parameters of the unit as NAME=VALUE, for a unit that is instantiated with other values than its
 # defaults (make pnr PNR_UNIT=bnq_cpr_fd PNR_PARAMS=DECISION_AIDED=1). Each set has its own folder.
 PNR_PARAMS ?=
-PNR_NAME = $(PNR_UNIT)$(subst =,,$(addprefix _,$(PNR_PARAMS)))
+PNR_EMPTY :=
+PNR_SPACE := $(PNR_EMPTY) $(PNR_EMPTY)
+PNR_NAME = $(PNR_UNIT)$(subst $(PNR_SPACE),,$(subst =,,$(addprefix _,$(PNR_PARAMS))))
 
 # A unit of a few cells gets a lower utilization, because the taps take most of a tiny core. A unit
 # with far more ports than cells gets one that leaves room for its pins on the die edge (bnq_mlp_tile
@@ -16,15 +18,6 @@ PNR_UTILIZATION_bnq_rst_sync := 5
 PNR_UTILIZATION_bnq_mlp_tile := 2.5
 PNR_UTILIZATION_bnq_csr := 30
 PNR_UTILIZATION_bnq_adapt_switch := 25
-
-# Register-file macros with their pins close to the logic or the core ring need a wider halo than
-# the default 2 um. With it, the router left 119 spacing faults and shorts on M4 and M5 beside the
-# release memory pins of bnq_out, and 23 cut and spacing faults beside the queue memory of
-# bnq_adapt_queue, so these units get a wider halo and more room.
-PNR_UTILIZATION_bnq_out := 25
-PNR_MACRO_HALO_bnq_out := 6 6
-PNR_UTILIZATION_bnq_adapt_queue := 25
-PNR_MACRO_HALO_bnq_adapt_queue := 6 6
 
 PNR_UTILIZATION := $(or $(PNR_UTILIZATION_$(PNR_UNIT)),40)
 PNR_MACRO_HALO := $(or $(PNR_MACRO_HALO_$(PNR_UNIT)),2 2)
