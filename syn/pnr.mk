@@ -13,11 +13,12 @@ PNR_NAME = $(PNR_UNIT)$(subst $(PNR_SPACE),,$(subst =,,$(addprefix _,$(PNR_PARAM
 
 # A unit of a few cells gets a lower utilization, because the taps take most of a tiny core. A unit
 # with far more ports than cells gets one that leaves room for its pins on the die edge (bnq_mlp_tile
-# has 4,916 ports, which need about 472 um of edge).
+# has 4,916 ports, which need about 472 um of edge, and bnq_adapt_tap at nine taps 7,510 ports).
 PNR_UTILIZATION_bnq_rst_sync := 5
 PNR_UTILIZATION_bnq_mlp_tile := 2.5
 PNR_UTILIZATION_bnq_csr := 30
 PNR_UTILIZATION_bnq_adapt_switch := 25
+PNR_UTILIZATION_bnq_adapt_tap := 15
 
 # Hold repair works to a margin in ps. A unit whose fast-corner hold slack ended just below zero after
 # routing, where clock skew grew after the repair, gets a margin.
