@@ -1,5 +1,7 @@
 // INT8 MLP post-equalizer: window, network array, weight reload and alignment with the linear symbol.
-module bnq_mlp (
+module bnq_mlp #(
+    parameter TILES = 96  // network tiles built
+) (
     clk,
     rst_n,
     csr_cfg0,
@@ -268,7 +270,9 @@ module bnq_mlp (
   wire [BNQ_HID_CNT_W-1:0] mlp_clip_hid;
   wire [BNQ_MLP_OUT_CNT_W-1:0] mlp_clip_out;
 
-  bnq_mlp_array u_array (
+  bnq_mlp_array #(
+      .TILES(TILES)
+  ) u_array (
       .clk           (clk),
       .rst_n         (rst_n),
       .mlp_rate      (mlp_rate_q),

@@ -1,5 +1,7 @@
 // Network array of 96 tiles cut into one copy per symbol lane, with its buses, gathers and load mapping.
-module bnq_mlp_array (
+module bnq_mlp_array #(
+    parameter TILES = 96  // tiles built, counted from tile 0
+) (
     clk,
     rst_n,
     mlp_rate,
@@ -47,6 +49,7 @@ module bnq_mlp_array (
   localparam BIAS_SLOTS = 4;
   localparam BIAS_PER_SLOT = 32;
   localparam TILE_WORDS = BNQ_BIAS_BASE;
+  localparam MAP_TILES = BNQ_TILES;  // tile stride of the select maps
 
   function source_used;
     input integer want_copy;
@@ -55,7 +58,7 @@ module bnq_mlp_array (
     integer scan;
     begin
       source_used = 1'b0;
-      for (scan = 0; scan < BNQ_TILES; scan = scan + 1) begin
+      for (scan = 0; scan < TILES; scan = scan + 1) begin
         if (BNQ_MLP_SOURCE_OK[((scan*COPIES+want_copy)*POSITIONS+want_position)*CHUNKS+want_chunk]) begin
           source_used = 1'b1;
         end
@@ -70,8 +73,8 @@ module bnq_mlp_array (
     integer scan;
     begin
       group_used = 1'b0;
-      for (scan = 0; scan < BNQ_TILES; scan = scan + 1) begin
-        if (BNQ_MLP_END_OK[((want_copy*POSITIONS+want_position)*GROUPS+want_group)*BNQ_TILES+scan]) begin
+      for (scan = 0; scan < TILES; scan = scan + 1) begin
+        if (BNQ_MLP_END_OK[((want_copy*POSITIONS+want_position)*GROUPS+want_group)*MAP_TILES+scan]) begin
           group_used = 1'b1;
         end
       end
@@ -180,14 +183,14 @@ module bnq_mlp_array (
 
   // TILES AND PARTIAL-SUM LINKS
   wire [               BUS_W-1:0] mlp_bus;
-  wire [LINK_W*(BNQ_TILES+1)-1:0] mlp_link;  // entry t feeds tile t, entry t + 1 is its output
-  wire [    COPIES*BNQ_TILES-1:0] mlp_tile_end;
+  wire [LINK_W*(TILES+1)-1:0] mlp_link;  // entry t feeds tile t, entry t + 1 is its output
+  wire [    COPIES*TILES-1:0] mlp_tile_end;
 
   assign mlp_link[0+:LINK_W] = {LINK_W{1'b0}};
 
   genvar tile;
   generate
-    for (tile = 0; tile < BNQ_TILES; tile = tile + 1) begin : g_tile
+    for (tile = 0; tile < TILES; tile = tile + 1) begin : g_tile
       localparam integer LOCAL_RATE4 = tile % 24;
       localparam integer LOCAL_RATE2 = tile % 48;
       localparam integer COPY_RATE4 = tile / 24;
@@ -250,7 +253,7 @@ module bnq_mlp_array (
       // run end marks per copy
       genvar mark;
       for (mark = 0; mark < COPIES; mark = mark + 1) begin : g_mark
-        assign mlp_tile_end[mark*BNQ_TILES+tile] = mlp_hit && (mlp_copy == mark) &&
+        assign mlp_tile_end[mark*TILES+tile] = mlp_hit && (mlp_copy == mark) &&
             mlp_step_used[mlp_slot] && mlp_step_end[mlp_slot];
       end
     end
@@ -314,18 +317,18 @@ module bnq_mlp_array (
           localparam [5:0] FIRST = 4 * group;
           if (group_used(copy, position, group)) begin : g_used
             // gather select, one flop per possible run end
-            wire [BNQ_TILES-1:0] mlp_select;
+            wire [TILES-1:0] mlp_select;
 
             genvar select;
-            for (select = 0; select < BNQ_TILES; select = select + 1) begin : g_select
-              if (BNQ_MLP_END_OK[((copy*POSITIONS+position)*GROUPS+group)*BNQ_TILES+select]) begin : g_flop
+            for (select = 0; select < TILES; select = select + 1) begin : g_select
+              if (BNQ_MLP_END_OK[((copy*POSITIONS+position)*GROUPS+group)*MAP_TILES+select]) begin : g_flop
                 reg mlp_select_q;
                 always @(posedge clk or negedge rst_n) begin
                   if (!rst_n) begin
                     mlp_select_q <= 1'b0;
                   end else if (mlp_load_clear) begin
                     mlp_select_q <= 1'b0;
-                  end else if (mlp_tile_end[copy*BNQ_TILES+select] &&
+                  end else if (mlp_tile_end[copy*TILES+select] &&
                                (mlp_step_position[select%2] == position) &&
                                (mlp_step_group[select%2] == group)) begin
                     mlp_select_q <= 1'b1;
@@ -338,17 +341,17 @@ module bnq_mlp_array (
             end
 
             // one OR tree per sum bit
-            reg     [BNQ_TILES*LINK_W-1:0] mlp_column;
+            reg     [TILES*LINK_W-1:0] mlp_column;
             reg     [          LINK_W-1:0] mlp_gather;
             integer                        sum_bit;
             integer                        source;
 
             always @(*) begin
               for (sum_bit = 0; sum_bit < LINK_W; sum_bit = sum_bit + 1) begin
-                for (source = 0; source < BNQ_TILES; source = source + 1) begin
-                  mlp_column[sum_bit*BNQ_TILES+source] = mlp_select[source] && mlp_link[(source+1)*LINK_W+sum_bit];
+                for (source = 0; source < TILES; source = source + 1) begin
+                  mlp_column[sum_bit*TILES+source] = mlp_select[source] && mlp_link[(source+1)*LINK_W+sum_bit];
                 end
-                mlp_gather[sum_bit] = |mlp_column[sum_bit*BNQ_TILES+:BNQ_TILES];
+                mlp_gather[sum_bit] = |mlp_column[sum_bit*TILES+:TILES];
               end
             end
 
