@@ -182,7 +182,7 @@ module bnq_mlp_array #(
   end
 
   // TILES AND PARTIAL-SUM LINKS
-  wire [               BUS_W-1:0] mlp_bus;
+  wire [           BUS_W-1:0] mlp_bus;
   wire [LINK_W*(TILES+1)-1:0] mlp_link;  // entry t feeds tile t, entry t + 1 is its output
   wire [    COPIES*TILES-1:0] mlp_tile_end;
 
@@ -342,9 +342,9 @@ module bnq_mlp_array #(
 
             // one OR tree per sum bit
             reg     [TILES*LINK_W-1:0] mlp_column;
-            reg     [          LINK_W-1:0] mlp_gather;
-            integer                        sum_bit;
-            integer                        source;
+            reg     [      LINK_W-1:0] mlp_gather;
+            integer                    sum_bit;
+            integer                    source;
 
             always @(*) begin
               for (sum_bit = 0; sum_bit < LINK_W; sum_bit = sum_bit + 1) begin
