@@ -21,6 +21,9 @@ export ADDITIONAL_LEFS = $(foreach macro,$(BNQ_MACROS),$(PLATFORM_DIR)/lef/$(mac
 export ADDITIONAL_LIBS = $(foreach macro,$(BNQ_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 PNR_MACRO_HALO ?= 2 2
 export MACRO_PLACE_HALO = $(PNR_MACRO_HALO)
+# Each macro is moved by less than a track so that the router reaches its side pins along their own
+# layer and never lands a via on them beside the macro's power stripes.
+export POST_MACRO_PLACE_TCL = $(PROJECT_DIR)/syn/pnr_macro_pins.tcl
 export GDS_ALLOW_EMPTY = fake.*
 
 # CORNERS
@@ -36,6 +39,8 @@ export PLACE_DENSITY = 0.60
 
 # HOLD
 export POST_CTS_TCL = $(PROJECT_DIR)/syn/pnr_hold.tcl
+PNR_HOLD_MARGIN ?= 0
+export HOLD_SLACK_MARGIN = $(PNR_HOLD_MARGIN)
 
 # REPORTS
 # The final report step also writes the sign-off figures that syn/pnr_check.py reads.

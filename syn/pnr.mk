@@ -7,7 +7,9 @@ PNR_FILES ?= $(TEST_CHIP_F)
 # Parameters of the unit as NAME=VALUE, for a unit that is instantiated with other values than its
 # defaults (make pnr PNR_UNIT=bnq_cpr_fd PNR_PARAMS=DECISION_AIDED=1). Each set has its own folder.
 PNR_PARAMS ?=
-PNR_NAME = $(PNR_UNIT)$(subst =,,$(addprefix _,$(PNR_PARAMS)))
+PNR_EMPTY :=
+PNR_SPACE := $(PNR_EMPTY) $(PNR_EMPTY)
+PNR_NAME = $(PNR_UNIT)$(subst $(PNR_SPACE),,$(subst =,,$(addprefix _,$(PNR_PARAMS))))
 
 # A unit of a few cells gets a lower utilization, because the taps take most of a tiny core. A unit
 # with far more ports than cells gets one that leaves room for its pins on the die edge (bnq_mlp_tile
@@ -17,17 +19,14 @@ PNR_UTILIZATION_bnq_mlp_tile := 2.5
 PNR_UTILIZATION_bnq_csr := 30
 PNR_UTILIZATION_bnq_adapt_switch := 25
 
-# Register-file macros with their pins close to the logic or the core ring need a wider halo than
-# the default 2 um. With it, the router left 119 spacing faults and shorts on M4 and M5 beside the
-# release memory pins of bnq_out, and 23 cut and spacing faults beside the queue memory of
-# bnq_adapt_queue, so these units get a wider halo and more room.
-PNR_UTILIZATION_bnq_out := 25
-PNR_MACRO_HALO_bnq_out := 6 6
-PNR_UTILIZATION_bnq_adapt_queue := 25
-PNR_MACRO_HALO_bnq_adapt_queue := 6 6
+# Hold repair works to a margin in ps. A unit whose fast-corner hold slack ended just below zero after
+# routing, where clock skew grew after the repair, gets a margin.
+PNR_HOLD_MARGIN_bnq_cpr_metric := 10
+PNR_HOLD_MARGIN_bnq_cpr_bps := 10
 
 PNR_UTILIZATION := $(or $(PNR_UTILIZATION_$(PNR_UNIT)),40)
 PNR_MACRO_HALO := $(or $(PNR_MACRO_HALO_$(PNR_UNIT)),2 2)
+PNR_HOLD_MARGIN := $(or $(PNR_HOLD_MARGIN_$(PNR_UNIT)),0)
 
 PNR_CONFIG := syn/config.mk
 PNR_WORK = $(abspath $(BUILD))/pnr/$(PNR_NAME)
@@ -37,7 +36,7 @@ PNR_RESULTS = $(PNR_WORK)/results/asap7/$(PNR_UNIT)/base
 PNR_REPORTS = $(PNR_WORK)/reports/asap7/$(PNR_UNIT)/base
 PNR_LOGS = $(PNR_WORK)/logs/asap7/$(PNR_UNIT)/base
 PNR_EQ_DIR = $(PNR_WORK)/eq
-export PNR_UNIT PNR_WORK PNR_UTILIZATION PNR_MACRO_HALO
+export PNR_UNIT PNR_WORK PNR_UTILIZATION PNR_MACRO_HALO PNR_HOLD_MARGIN
 
 .PHONY: pnr pnr-synth pnr-layout pnr-check pnr-eq
 
