@@ -32,14 +32,17 @@ SYN_LINT = gatesyn lint --top $(1) --rules chip --no-latches \
 
 # SYNTHESIS
 # The standard cell libraries come first because the first Liberty file sets the time unit (ps).
-# $(call SYNTH,top,file list,sdc,netlist,stages folder[,parameters of the top as NAME=VALUE])
+# $(call SYNTH,top,file list,sdc,netlist,stages folder[,parameters of the top as NAME=VALUE[,options]])
 SYNTH_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+# The full builds copy a register that more than 64 pins read, such as the rate-decoded copy number
+# that one register gives half the network tiles.
+SYNTH_FULL_OPTIONS = --copy-fanout 64
 # The netlist is the same at any thread count.
 SYNTH_THREADS ?= 1
 SYNTH = gatesyn --top $(1) --threads $(SYNTH_THREADS) \
 	$(addprefix --lib ,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)) \
 	$(addprefix --dont-use ,$(SYNTH_DONT_USE)) \
-	--sdc $(3) --same-polarity --stages $(5) $(addprefix -G ,$(6)) -o $(4) -f $(2)
+	--sdc $(3) --same-polarity --stages $(5) $(addprefix -G ,$(6)) $(7) -o $(4) -f $(2)
 
 # EQUIVALENCE
 # $(call EQ_REF,top,file list,reference[,parameters of the top as NAME=VALUE])
