@@ -44,7 +44,7 @@ elab:
 # SYNTHESIS
 synth:
 	@mkdir -p $(BUILD)/synth
-	$(call SYNTH,$(TOP),$(STREAM_F),$(SDC),$(BUILD)/synth/$(TOP).v,$(BUILD)/synth/stages) \
+	$(call SYNTH,$(TOP),$(STREAM_F),$(SDC),$(BUILD)/synth/$(TOP).v,$(BUILD)/synth/stages,,$(SYNTH_FULL_OPTIONS)) \
 		2>&1 | tee $(BUILD)/synth/synth.log; exit $${PIPESTATUS[0]}
 	$(call SYNTH_LOG_CHECK,$(BUILD)/synth/synth.log)
 
