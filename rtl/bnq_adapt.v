@@ -46,9 +46,8 @@ module bnq_adapt #(
   output wire [BNQ_LOOP_CNT_W-1:0] adapt_sat_loop;
 
   // SIZES
-  localparam ADAPT_FILTERS = 4;
-  localparam ADAPT_REALS = ADAPT_FILTERS * TAPS * 2;
-  localparam ADAPT_FULL_REALS = ADAPT_FILTERS * BNQ_NTAPS * 2;
+  localparam ADAPT_REALS = BNQ_FILTERS * TAPS * 2;
+  localparam ADAPT_FULL_REALS = BNQ_FILTERS * BNQ_NTAPS * 2;
   localparam ADAPT_CENTER = (TAPS - 1) / 2;
   localparam ADAPT_TAP_FIRST = BNQ_TAP_CENTER - ADAPT_CENTER;  // first tap built
   localparam ADAPT_TAPS_W = ADAPT_REALS * BNQ_TAP_W;

@@ -13,8 +13,7 @@ module bnq_adapt_grad #(
 
   `include "bnq_defs.vh"
 
-  localparam GRAD_FILTERS = 4;
-  localparam GRAD_REALS = GRAD_FILTERS * TAPS * 2;
+  localparam GRAD_REALS = BNQ_FILTERS * TAPS * 2;
   localparam GRAD_REGR_W = TAPS * BNQ_POLS * 2 * BNQ_AGC_W;
   localparam GRAD_PROD_W = BNQ_ERR_W + BNQ_AGC_W;
 

@@ -20,8 +20,7 @@ module bnq_adapt_tap #(
 
   `include "bnq_defs.vh"
 
-  localparam TAP_FILTERS = 4;
-  localparam TAP_REALS = TAP_FILTERS * TAPS * 2;
+  localparam TAP_REALS = BNQ_FILTERS * TAPS * 2;
   localparam TAP_CENTER = (TAPS - 1) / 2;
   localparam TAP_TAPS_W = TAP_REALS * BNQ_TAP_W;
   localparam TAP_MU_W = 5;

@@ -55,8 +55,7 @@ module bnq_mimo #(
   localparam MIMO_TAP_FIRST = BNQ_TAP_CENTER - TAPS / 2;  // first tap a lane builds
   localparam MIMO_LANE_SKIP = 2 * BNQ_TAP_CENTER - MIMO_TAP_FIRST - TAPS + 1;  // lane 0 window start
   localparam MIMO_LANE_WIN_W = MIMO_LANE_WIN * MIMO_GROUP_W;
-  localparam MIMO_FILTERS = BNQ_POLS * BNQ_POLS;
-  localparam MIMO_LANE_TAPS_W = MIMO_FILTERS * TAPS * 2 * BNQ_TAP_W;
+  localparam MIMO_LANE_TAPS_W = BNQ_FILTERS * TAPS * 2 * BNQ_TAP_W;
   localparam MIMO_PEND_W = 2;
   localparam MIMO_DEPTH = 5;  // register stages from the take to the output register
 
@@ -297,7 +296,7 @@ module bnq_mimo #(
 
   genvar f;
   generate
-    for (f = 0; f < MIMO_FILTERS; f = f + 1) begin : g_filter
+    for (f = 0; f < BNQ_FILTERS; f = f + 1) begin : g_filter
       for (k = 0; k < BNQ_NTAPS; k = k + 1) begin : g_tap
         assign mimo_taps_s1[(BNQ_NTAPS*f+k)*2*BNQ_TAP_W+:2*BNQ_TAP_W] =
             mimo_tapmask_s1[k] ? adapt_taps[(BNQ_NTAPS*f+k)*2*BNQ_TAP_W+:2*BNQ_TAP_W]
@@ -313,7 +312,7 @@ module bnq_mimo #(
   wire [MIMO_LANE_TAPS_W-1:0] mimo_lane_taps_s1;
 
   generate
-    for (f = 0; f < MIMO_FILTERS; f = f + 1) begin : g_lane_filter
+    for (f = 0; f < BNQ_FILTERS; f = f + 1) begin : g_lane_filter
       for (k = 0; k < TAPS; k = k + 1) begin : g_tap
         assign mimo_lane_taps_s1[(TAPS*f+k)*2*BNQ_TAP_W+:2*BNQ_TAP_W] =
             mimo_taps_s1[(BNQ_NTAPS*f+MIMO_TAP_FIRST+k)*2*BNQ_TAP_W+:2*BNQ_TAP_W];

@@ -17,6 +17,7 @@ localparam [1:0] BNQ_FMT_QAM64 = 2'd2;
 localparam BNQ_LANES = 4;  // symbol lanes in a slot
 localparam BNQ_SAMPLES = 8;  // samples per polarization in a beat
 localparam BNQ_POLS = 2;
+localparam BNQ_FILTERS = BNQ_POLS * BNQ_POLS;  // butterfly filters XX, XY, YX, YY
 localparam BNQ_IN_W = 8;  // input I or Q
 localparam BNQ_AGC_W = 10;  // AGC output I or Q
 localparam BNQ_TAP_W = 12;  // MIMO tap I or Q, unity 1024
