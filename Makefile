@@ -17,8 +17,15 @@ include tools/tools.mk
 include dv/tests.mk
 include syn/pnr.mk
 
-# The Verilator build is the longest single step, so it starts first.
+# The Verilator build is the longest single step, so its first test starts first. CI builds it in
+# the coverage lane instead, so there the Verilator tests go last rather than hold a job slot
+# while they wait for that build's lock.
+VERILATOR_TESTS := $(filter tb_verilator%,$(UNIT_TESTS) $(TOP_TESTS))
+ifeq ($(CI),true)
+ALL_TESTS := $(filter-out $(VERILATOR_TESTS),$(UNIT_TESTS) $(TOP_TESTS)) $(VERILATOR_TESTS)
+else
 ALL_TESTS := tb_verilator $(filter-out tb_verilator,$(UNIT_TESTS) $(TOP_TESTS))
+endif
 
 .PHONY: all lint elab test synth $(ALL_TESTS)
 
