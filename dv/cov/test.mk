@@ -3,7 +3,8 @@
 # dv/tb/test.mk share that build.
 COV_DIR := $(BUILD)/cov
 COV_EXCLUSIONS := dv/cov/exclusions.txt
-COV_JOBS ?= 2
+# A coverage run takes under 100 MB, so one runs per core.
+COV_JOBS ?= $(NPROC)
 # The longest runs (budget, sustain) took more than 15 minutes on a loaded machine.
 COV_TIMEOUT ?= 2700
 COV_BUILD_JOBS ?= $(NPROC)
@@ -88,13 +89,16 @@ define cov_build
 		cc -O2 -std=c11 -I$(COV_VL_ROOT)/include/vltstd -c $$source \
 			-o $(1)/$$(basename $$source .c).o || exit 1; \
 	  done && \
-	  verilator --main --exe --timing --timescale 1ns/1ps --assert -Wno-fatal -Wno-lint -Wno-style \
+	  TIMEFORMAT="verilation %R s wall, %U s user, %S s sys" && \
+	  time verilator --main --exe --timing --timescale 1ns/1ps --assert -Wno-fatal -Wno-lint -Wno-style \
 		--coverage-line --coverage-user $(COV_SPLIT) -CFLAGS -DVL_USER_FINISH --top-module $(2) \
 		dv/cov/cov.vlt $(3) $(abspath dv/tb/bnq_tb_finish.cpp) \
 		$(addprefix $(abspath $(1))/,$(notdir $(4:.c=.o))) -LDFLAGS -lm -Mdir $(1)/obj -o $(notdir $(5)) && \
-	  $(MAKE) --no-print-directory -C $(1)/obj -j$(COV_BUILD_JOBS) -f V$(2).mk \
+	  TIMEFORMAT="C++ compile %R s wall, %U s user, %S s sys" && \
+	  time $(MAKE) --no-print-directory -C $(1)/obj -j$(COV_BUILD_JOBS) -f V$(2).mk \
 		-f $(abspath dv/cov/build.mk); } > $(1)/build.log 2>&1 \
 		|| { echo "$(2) build failed, see $(1)/build.log"; exit 1; }
+	@grep -E '^(verilation|C\+\+ compile) ' $(1)/build.log | sed 's/^/           /'
 endef
 
 # Each build holds a lock, so that the tests and the coverage runs can start side by side and the
@@ -115,10 +119,11 @@ define cov_run
 	@mkdir -p $(5) $(dir $(6))
 	@rm -f $(6)
 	@echo "run        $(1)"
-	@status=0; \
+	@status=0; start=$$(date +%s); \
 	timeout $(7) $(2) +TEST=$(3) +verilator+seed+$(4) +verilator+quiet \
 		+verilator+coverage+file+$(5)/coverage.dat \
 		> $(5)/sim.log 2> $(5)/sim.err < /dev/null || status=$$?; \
+	echo $$(( $$(date +%s) - start )) > $(5)/seconds; \
 	last=$$(grep -v '^[[:space:]]*$$' $(5)/sim.log | tail -n 1); \
 	if [ $$status -eq 0 ] && [ "$$last" = "TEST PASSED" ]; then \
 		echo pass > $(6); \
