@@ -1,5 +1,8 @@
 module bnq_tc_axi_tb;
 
+  `include "bnq_defs.vh"
+  `include "bnq_tc_defs.vh"
+
   localparam int CycleLimit = 600000;
   localparam int RandomBursts = 1500;  // per direction
   localparam int Words = 2048;
@@ -38,36 +41,7 @@ module bnq_tc_axi_tb;
   logic clk;
   logic rst_n;
 
-  // AXI
-  logic [3:0] s_axi_awid;
-  logic [19:0] s_axi_awaddr;
-  logic [7:0] s_axi_awlen;
-  logic [2:0] s_axi_awsize;
-  logic [1:0] s_axi_awburst;
-  logic s_axi_awvalid;
-  logic s_axi_awready;
-  logic [63:0] s_axi_wdata;
-  logic [7:0] s_axi_wstrb;
-  logic s_axi_wlast;
-  logic s_axi_wvalid;
-  logic s_axi_wready;
-  logic [3:0] s_axi_bid;
-  logic [1:0] s_axi_bresp;
-  logic s_axi_bvalid;
-  logic s_axi_bready;
-  logic [3:0] s_axi_arid;
-  logic [19:0] s_axi_araddr;
-  logic [7:0] s_axi_arlen;
-  logic [2:0] s_axi_arsize;
-  logic [1:0] s_axi_arburst;
-  logic s_axi_arvalid;
-  logic s_axi_arready;
-  logic [3:0] s_axi_rid;
-  logic [63:0] s_axi_rdata;
-  logic [1:0] s_axi_rresp;
-  logic s_axi_rlast;
-  logic s_axi_rvalid;
-  logic s_axi_rready;
+  `include "bnq_tc_ports.svh"
 
   // MEMORY PORTS, index 0 playback, 1 capture
   logic ce[2];

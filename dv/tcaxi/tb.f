@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/tc
 rtl/bnq_tc_axi_addr.v
 rtl/bnq_tc_axi_wr.v
 rtl/bnq_tc_axi_rd.v
