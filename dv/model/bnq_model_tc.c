@@ -18,14 +18,16 @@ enum { RESP_OKAY = 0, RESP_SLVERR = 2, RESP_DECERR = 3, RESP_OKAY_OR_SLVERR = 4 
 
 #define CTRL_MASK 0xFF06u /* CAPTURE, COMPARE and LOOPS; RUN reads RUNNING */
 
-/* The specification fixes the beat schedule relative to the first played
-   beat and the fall of RUNNING relative to the end or abort of a run, and
-   otherwise leaves the pipeline of the test chip open. The model takes every
-   write to act in its W cycle and allows these margins where the design may
-   add a register stage. */
+/* A register write reaches the registers in the cycle after its W handshake
+   while the B channel has room, so a start or an abort happens in that cycle
+   and a read sees the new value from the next one. The model is sure of the
+   room when no other write burst awaits its response and the address came no
+   later than the data. Otherwise it allows a later arrival by the margins
+   below. The specification fixes the beat schedule relative to the first
+   played beat, and leaves the start to first beat delay open. */
 #define START_MAX 32  /* start write, or last beat of an earlier burst, to the first played beat */
-#define ABORT_TOL 4   /* abort write to the cycle the abort takes effect */
-#define WRITE_TOL 4   /* register write to the cycle a read sees it */
+#define ABORT_TOL 4   /* W handshake to the abort when the B channel may be full */
+#define WRITE_TOL 4   /* extra cycles before a read sees a write when the B channel may be full */
 #define EDGE_TOL 4    /* run start or end to a burst whose answer is then open */
 #define COUNT_LAG 8   /* output beat to the counters and the lock */
 #define RUN_TAIL 8    /* run end or abort to the fall of RUNNING */
@@ -33,6 +35,7 @@ enum { RESP_OKAY = 0, RESP_SLVERR = 2, RESP_DECERR = 3, RESP_OKAY_OR_SLVERR = 4 
 #define READ_ISSUE 2  /* AR handshake to the first read beat of an idle read channel */
 
 #define MAX_BURSTS 64
+#define MAX_REG_WRITES 16
 #define MAX_WBEATS 1024
 #define MAX_MSGS 64
 #define HIST_N 8192
@@ -55,6 +58,13 @@ typedef struct {
   uint32_t data[2];
   int strb, last;
 } tc_wbeat;
+
+/* one half of a register beat on its way to the registers */
+typedef struct {
+  long long reach;
+  int n, exact;
+  uint32_t data, bytes;
+} tc_reg_write;
 
 typedef struct {
   int used, write, id, addr, len, size, burst, region, resp, amb;
@@ -86,6 +96,7 @@ typedef struct {
 
 typedef struct {
   int active;
+  int start_exact; /* the start cycle is known, not only its earliest cycle */
   long long start, t0, end, abort_at;
   long long abort_lo, abort_hi; /* range of the abort cycle, one cycle once it is known */
   int rate, gap, len, loops, capture, compare, win, shift, fmt;
@@ -108,6 +119,11 @@ typedef struct {
   uint8_t alt_valid[TC_MEM_BYTES];
 
   tc_regs r;
+  tc_reg_write reg_q[MAX_REG_WRITES]; /* writes that have not reached the registers */
+  int reg_q_count;
+  tc_regs next;     /* registers from cycle next_from, after writes that reached them */
+  long long next_from; /* -1 when no write waits to show */
+  int next_start, next_exact;
   tc_hist *hist;
   long hist_base, hist_count; /* entry i at hist[i % HIST_N] */
   long abort_alt;             /* first entry of the open range after an abort, -1 for none */
@@ -349,6 +365,9 @@ void bnq_tc_rst(void *h, long long cycle) {
   m->rate_since = cycle;
   regs_reset(m);
   memset(&m->run, 0, sizeof(m->run));
+  m->reg_q_count = 0;
+  m->next_from = -1;
+  m->next_start = 0;
   m->abort_alt = -1;
   hist_push(m, cycle);
   for (int i = 0; i < MAX_BURSTS; i++) {
@@ -371,6 +390,7 @@ void *bnq_tc_new(void) {
   m->rate_fail = -2;
   m->tready_fail = -2;
   m->sampled = -1;
+  m->next_from = -1;
   regs_reset(m);
   hist_push(m, 0);
   return m;
@@ -390,10 +410,13 @@ void bnq_tc_free(void *h) {
 /* RUNS */
 static int rate_gap(int rate) { return rate == 2 ? 4 : rate == 1 ? 2 : 1; }
 
-static void run_start(tc_model *m, long long cycle, uint32_t ctrl) {
+/* The run state from the cycle of the start. The registers show the start from
+   the next cycle, in regs_show. */
+static void run_start(tc_model *m, long long cycle, uint32_t ctrl, const tc_regs *v, int exact) {
   tc_run *r = &m->run;
   memset(r, 0, sizeof(*r));
   r->active = 1;
+  r->start_exact = exact;
   r->start = cycle;
   r->t0 = -1;
   r->end = -1;
@@ -403,11 +426,11 @@ static void run_start(tc_model *m, long long cycle, uint32_t ctrl) {
   r->rate = rate_at(m, cycle);
   r->gap = rate_gap(r->rate);
   r->loops = (ctrl >> 8) & 0xFF;
-  r->len = (int)m->r.len;
+  r->len = (int)v->len;
   r->total = (long)r->len * r->loops;
-  r->win = (int)(m->r.skip >> 2);
-  r->shift = m->r.slice & 0xF;
-  r->fmt = (m->r.slice >> 4) & 3;
+  r->win = (int)(v->skip >> 2);
+  r->shift = v->slice & 0xF;
+  r->fmt = (v->slice >> 4) & 3;
   r->mem_free = cycle;
   r->early_free = cycle;
   r->fall = r->fall_open = -1;
@@ -425,12 +448,6 @@ static void run_start(tc_model *m, long long cycle, uint32_t ctrl) {
     }
   }
   m->abort_alt = -1;
-  m->r.ctrl = ctrl & CTRL_MASK;
-  m->r.running = 1;
-  m->r.done = m->r.aborted = m->r.refused = m->r.full = m->r.rate_change = 0;
-  m->r.rot[0] = m->r.rot[1] = m->r.swap = 0;
-  m->r.err[0] = m->r.err[1] = m->r.count = m->r.capt = 0;
-  hist_push(m, cycle);
 }
 
 /* The abort takes effect in a cycle from lo to hi. Played beats narrow an
@@ -462,42 +479,96 @@ static void abort_narrow(tc_model *m, long long lo, long long hi) {
   r->fall_open = r->abort_hi + RUN_TAIL;
 }
 
-static void reg_write(tc_model *m, long long cycle, int n, uint32_t data, uint32_t bytes) {
+/* A write half that reaches the registers in cycle t. Starts, refusals and
+   aborts are decided in t from the registers as they are then and the values
+   of the same beat. The values go to next and show from t + 1. */
+static void reg_reach(tc_model *m, long long t, const tc_reg_write *w) {
+  tc_regs *v = &m->next;
   uint32_t keep = 0;
   for (int j = 0; j < 4; j++)
-    if (!((bytes >> j) & 1)) keep |= 0xFFu << (8 * j);
-  if (n == R_CTRL) {
-    uint32_t value = ((m->r.ctrl & keep) | (data & ~keep)) & CTRL_MASK;
-    int run_written = bytes & 1;
-    int run_bit = data & 1;
-    if (m->r.running) {
-      if (run_written && !run_bit && m->run.active) run_abort(m, cycle + 1, cycle + ABORT_TOL);
+    if (!((w->bytes >> j) & 1)) keep |= 0xFFu << (8 * j);
+  if (w->n == R_CTRL) {
+    uint32_t value = ((v->ctrl & keep) | (w->data & ~keep)) & CTRL_MASK;
+    int run_written = w->bytes & 1;
+    int run_bit = w->data & 1;
+    if (m->r.running || m->next_start) {
+      if (run_written && !run_bit && m->run.active) run_abort(m, t, w->exact ? t : t + ABORT_TOL - 1);
       return;
     }
     if (run_written && run_bit) {
-      int len = (int)m->r.len, loops = (value >> 8) & 0xFF;
+      int len = (int)v->len, loops = (value >> 8) & 0xFF;
       int capture = (value >> 1) & 1, compare = (value >> 2) & 1;
-      int shift = m->r.slice & 0xF, fmt = (m->r.slice >> 4) & 3;
+      int shift = v->slice & 0xF, fmt = (v->slice >> 4) & 3;
       int slice_bad = compare && (shift < 1 || shift > 8 || fmt == 3);
-      if (len < 16 || len > 2048 || loops == 0 || (capture && compare) || slice_bad || !tready(m, cycle)) {
-        m->r.ctrl = value;
-        m->r.refused = 1;
-        hist_push(m, cycle);
+      v->ctrl = value;
+      if (len < 16 || len > 2048 || loops == 0 || (capture && compare) || slice_bad || !tready(m, t)) {
+        v->refused = 1;
         return;
       }
-      run_start(m, cycle, value);
+      run_start(m, t, value, v, w->exact);
+      m->next_start = 1;
       return;
     }
-    m->r.ctrl = value;
-    hist_push(m, cycle);
+    v->ctrl = value;
     return;
   }
-  if (m->r.running) return;
-  uint32_t *reg = n == R_LEN ? &m->r.len : n == R_SKIP ? &m->r.skip : n == R_SLICE ? &m->r.slice : 0;
-  uint32_t mask = n == R_LEN ? 0xFFFu : n == R_SKIP ? 0xFFFFu : 0x3Fu;
+  if (m->r.running || m->next_start) return;
+  uint32_t *reg = w->n == R_LEN ? &v->len : w->n == R_SKIP ? &v->skip : w->n == R_SLICE ? &v->slice : 0;
+  uint32_t mask = w->n == R_LEN ? 0xFFFu : w->n == R_SKIP ? 0xFFFFu : 0x3Fu;
   if (!reg) return;
-  *reg = ((*reg & keep) | (data & ~keep)) & mask;
-  hist_push(m, cycle);
+  *reg = ((*reg & keep) | (w->data & ~keep)) & mask;
+}
+
+/* Shows the writes that reached the registers before cycle. */
+static void regs_show(tc_model *m, long long cycle) {
+  if (m->next_from < 0 || m->next_from > cycle) return;
+  m->r.ctrl = m->next.ctrl;
+  m->r.len = m->next.len;
+  m->r.skip = m->next.skip;
+  m->r.slice = m->next.slice;
+  m->r.refused = m->next.refused;
+  if (m->next_start) {
+    m->r.running = 1;
+    m->r.done = m->r.aborted = m->r.refused = m->r.full = m->r.rate_change = 0;
+    m->r.rot[0] = m->r.rot[1] = m->r.swap = 0;
+    m->r.err[0] = m->r.err[1] = m->r.count = m->r.capt = 0;
+  }
+  m->write_soft = !m->next_exact;
+  hist_push(m, m->next_from);
+  m->write_soft = 0;
+  m->next_from = -1;
+  m->next_start = 0;
+}
+
+/* Decides the writes that reach the registers by cycle. */
+static void regs_reach(tc_model *m, long long cycle) {
+  int done = 0;
+  while (done < m->reg_q_count && m->reg_q[done].reach <= cycle) {
+    const tc_reg_write *w = &m->reg_q[done];
+    if (m->next_from < 0) {
+      m->next = m->r;
+      m->next_exact = 1;
+    }
+    reg_reach(m, w->reach, w);
+    m->next_from = w->reach + 1;
+    if (!w->exact) m->next_exact = 0;
+    done++;
+  }
+  m->reg_q_count -= done;
+  memmove(m->reg_q, m->reg_q + done, sizeof(tc_reg_write) * (size_t)m->reg_q_count);
+}
+
+static void reg_queue(tc_model *m, long long cycle, int n, uint32_t data, uint32_t bytes, int exact) {
+  if (m->reg_q_count == MAX_REG_WRITES) {
+    tc_fail(m, "more than %d register writes on their way in the model", MAX_REG_WRITES);
+    return;
+  }
+  tc_reg_write *w = &m->reg_q[m->reg_q_count++];
+  w->reach = cycle + 1;
+  w->n = n;
+  w->data = data;
+  w->bytes = bytes;
+  w->exact = exact;
 }
 
 /* COMPARATOR */
@@ -667,7 +738,10 @@ static void expected_beat(tc_model *m, long i, uint32_t *tdata, int *sof, int *l
 static void played_beat(tc_model *m, const tc_probe *p) {
   tc_run *r = &m->run;
   int in_run = r->active || (r->abort_lo >= 0 && p->cycle < r->abort_hi && r->played > 0 && r->played < r->total);
-  if (r->active && r->t0 < 0 && r->played == 0) {
+
+  /* a stream-port beat in the cycle of the start enters the engine, and no played beat comes then */
+  if (r->active && p->cycle <= r->start) in_run = 0;
+  if (in_run && r->t0 < 0 && r->played == 0) {
     if (r->early_bursts > 0 || p->cycle <= r->early_free)
       tc_fail(m, "first played beat in cycle %lld, before the last memory access of a burst in flight (cycle %lld)",
               p->cycle, r->early_free);
@@ -731,12 +805,31 @@ void bnq_tc_probe_in(long long cycle, const svBitVecVal *tdata, int sof, int las
 }
 
 /* TIME STEP */
+static void run_end(tc_model *m, long long cycle) {
+  tc_run *r = &m->run;
+  if (!m->r.running || r->fall < 0 || cycle < r->fall) return;
+  if (r->active) r->dropped += r->total - r->taken;
+  m->r.running = 0;
+  if (r->active) {
+    r->active = 0;
+    r->end = r->fall;
+    m->r.done = 1;
+  } else {
+    m->r.aborted = 1;
+    m->r.rate_change = r->rate_change;
+  }
+  hist_push(m, r->fall);
+}
+
 /* Takes the probed beats, moves the engine model to the cycle, and applies
    every output beat released by then. */
 void bnq_tc_step(void *h, long long cycle) {
   tc_model *m = h;
   tc_run *r = &m->run;
   if (cycle > m->now) m->now = cycle;
+  regs_show(m, cycle);
+  run_end(m, cycle);
+  regs_reach(m, cycle);
   while (probe_count > 0 && probe_q[probe_head].cycle <= cycle) {
     played_beat(m, &probe_q[probe_head]);
     probe_head++;
@@ -787,20 +880,7 @@ void bnq_tc_step(void *h, long long cycle) {
     r->fall = r->fall_open = due + RUN_TAIL;
   }
 
-  /* end of the run */
-  if (m->r.running && r->fall >= 0 && cycle >= r->fall) {
-    if (r->active) r->dropped += r->total - r->taken;
-    m->r.running = 0;
-    if (r->active) {
-      r->active = 0;
-      r->end = r->fall;
-      m->r.done = 1;
-    } else {
-      m->r.aborted = 1;
-      m->r.rate_change = r->rate_change;
-    }
-    hist_push(m, r->fall);
-  }
+  run_end(m, cycle);
 }
 
 int bnq_tc_out(void *h, svBitVecVal *tdata, int *tuser, int *tlast, long long *release_cycle) {
@@ -845,7 +925,8 @@ void bnq_tc_ports(void *h, long long cycle, int rready, int mode_rate, int tread
   tc_model *m = h;
   const tc_run *r = &m->run;
   if (!rready) m->rready_low = cycle;
-  if (tready_port && m->r.running && cycle > r->start + WRITE_TOL + 1 && (r->fall < 0 || cycle < r->fall) &&
+  long long ignored_from = r->start + (r->start_exact ? 1 : WRITE_TOL + 1);
+  if (tready_port && m->r.running && cycle > ignored_from && (r->fall < 0 || cycle < r->fall) &&
       m->tready_fail != cycle - 1)
     tc_fail(m, "s_axis_tready high in cycle %lld during the run started in cycle %lld", cycle, r->start);
   m->tready_fail = tready_port && m->r.running ? cycle : -2;
@@ -990,7 +1071,8 @@ static void burst_retire(tc_model *m, tc_burst *b, long long cycle) {
 }
 
 /* A strobe outside the lanes of a narrow or unaligned beat writes nothing. */
-static void mem_write(tc_model *m, int region, long long cycle, int addr, int size, const uint32_t *data, int strb) {
+static void mem_write(tc_model *m, int region, long long cycle, int addr, int size, const uint32_t *data, int strb,
+                      int exact) {
   int lane = addr & ~7;
   int lo = addr & 7, hi = (addr & ~((1 << size) - 1) & 7) + (1 << size);
   strb &= (0xFF << lo) & ~(0xFF << hi);
@@ -1009,11 +1091,19 @@ static void mem_write(tc_model *m, int region, long long cycle, int addr, int si
     for (int half = 1; half >= 0; half--) {
       int bytes = (strb >> (4 * half)) & 0xF;
       int n = (off >> 2) + half;
-      m->write_soft = 1;
-      if (bytes && n < R_N) reg_write(m, cycle, n, data[half], (uint32_t)bytes);
-      m->write_soft = 0;
+      if (bytes && n < R_N) reg_queue(m, cycle, n, data[half], (uint32_t)bytes, exact);
     }
   }
+}
+
+/* The B channel surely has room when no other write burst waits for its response. */
+static int write_timed(tc_model *m, const tc_burst *b, const tc_wbeat *w) {
+  if (b->accept > w->cycle) return 0;
+  for (int i = 0; i < MAX_BURSTS; i++) {
+    const tc_burst *o = &m->bursts[i];
+    if (o != b && o->used && o->write) return 0;
+  }
+  return 1;
 }
 
 static void wbeat_apply(tc_model *m, tc_burst *b, const tc_wbeat *w) {
@@ -1021,7 +1111,7 @@ static void wbeat_apply(tc_model *m, tc_burst *b, const tc_wbeat *w) {
   int last = b->beats == b->len;
   if (w->last != last) tc_fail(m, "testbench: wlast %d on beat %d of a %d-beat burst", w->last, b->beats, b->len + 1);
   if (b->resp == RESP_OKAY && !b->amb) {
-    mem_write(m, b->region, w->cycle, a, b->size, w->data, w->strb);
+    mem_write(m, b->region, w->cycle, a, b->size, w->data, w->strb, write_timed(m, b, w));
   } else if (b->amb) {
     b->buf = realloc(b->buf, sizeof(tc_wbeat) * (size_t)(b->nbuf + 1));
     b->buf[b->nbuf] = *w;
@@ -1081,7 +1171,7 @@ int bnq_tc_b(void *h, long long cycle, int id, int resp) {
     else if (resp == RESP_OKAY)
       for (int i = 0; i < b->nbuf; i++) {
         const tc_wbeat *w = &b->buf[i];
-        mem_write(m, b->region, w->cycle, w->strb >> 8, b->size, w->data, w->strb & 0xFF);
+        mem_write(m, b->region, w->cycle, w->strb >> 8, b->size, w->data, w->strb & 0xFF, 0);
       }
     want = resp;
   } else if (resp != want) {
@@ -1199,5 +1289,20 @@ int bnq_tc_outstanding(void *h) {
 /* Register state as the model holds it now, for test intent checks. */
 int bnq_tc_reg(void *h, int offset) {
   tc_model *m = h;
-  return (int)reg_value(&m->r, &m->r, offset >> 2);
+  if (m->next_from < 0) return (int)reg_value(&m->r, &m->r, offset >> 2);
+
+  /* a write that reached the registers, as it will show in the next cycle */
+  tc_regs v = m->r;
+  v.ctrl = m->next.ctrl;
+  v.len = m->next.len;
+  v.skip = m->next.skip;
+  v.slice = m->next.slice;
+  v.refused = m->next.refused;
+  if (m->next_start) {
+    v.running = 1;
+    v.done = v.aborted = v.refused = v.full = v.rate_change = 0;
+    v.rot[0] = v.rot[1] = v.swap = 0;
+    v.err[0] = v.err[1] = v.count = v.capt = 0;
+  }
+  return (int)reg_value(&v, &v, offset >> 2);
 }

@@ -131,6 +131,96 @@ task automatic timed_fall(input longint fall, input bit aborted, input bit rate_
   blocking_rsample.delete();
 endtask
 
+// A write of one register word under a FIXED read of the word read_offset
+// holds. The read is accepted on an idle channel before the write, so its
+// beats sample known cycles, and the write is the only burst waiting for B.
+// The beat that samples the cycle after the W handshake must show the old
+// value and the next one the new value; the model checks every beat.
+task automatic timed_write(input int read_offset, input int offset, input bit [63:0] value,
+                           input bit [7:0] strb, output longint w_cycle);
+  int delay_max = axi_delay_max;
+  int ready_pct = rready_pct;
+  int bready = bready_pct;
+  int prev_b = blocking_b;
+  int old_value = bnq_tc_reg(model, read_offset);
+  int new_value;
+  longint start;
+  longint r_first = -1;
+  longint r_prev = -1;
+  int r_gaps = 0;
+  int r_count = 0;
+  bit seen_old = 1'b0;
+  bit seen_new = 1'b0;
+  w_cycle = -1;
+  axi_wait_idle();
+  axi_delay_max = 0;
+  rready_pct = 100;
+  bready_pct = 100;
+  s_axi_rready = 1'b1;
+  blocking_rdata.delete();
+  blocking_rresp.delete();
+  blocking_rsample.delete();
+  queue_read(BlockingId, RegBase + (read_offset & ~7), TimedBeats - 1, 3, BNQ_AXI_FIXED);
+  while (ar_addr.size() > 0) step();
+  repeat (3) step();
+  aw_id.push_back(BlockingId);
+  aw_addr.push_back(RegBase + (offset & ~7));
+  aw_len.push_back(0);
+  aw_size.push_back(3);
+  aw_burst.push_back(BNQ_AXI_INCR);
+  aw_issued++;
+  w_data.push_back(value);
+  w_strb.push_back(strb);
+  w_last.push_back(1'b1);
+  start = cycle;
+  while (blocking_b == prev_b || blocking_rdata.size() < TimedBeats) begin
+    step();
+    if (blocking_rdata.size() > r_count) begin
+      if (r_first < 0) r_first = last_r_cycle;
+      else if (last_r_cycle != r_prev + 1) r_gaps++;
+      r_prev = last_r_cycle;
+      r_count = blocking_rdata.size();
+    end
+    if (cycle > start + AxiTimeout) begin
+      fail("the timed register write never finished");
+      return;
+    end
+  end
+  void'(blocking_bresp.pop_front());
+
+  // the only write beat since the bus went idle
+  w_cycle = last_w_cycle;
+  new_value = bnq_tc_reg(model, read_offset);
+  axi_delay_max = delay_max;
+  rready_pct = ready_pct;
+  bready_pct = bready;
+  if (old_value == new_value) fail($sformatf("the timed write of 0x%h changes nothing at 0x%h", offset, read_offset));
+  for (int k = 0; k < TimedBeats; k++) begin
+    int got = read_offset[2] ? blocking_rdata[k][63:32] : blocking_rdata[k][31:0];
+    if (blocking_rsample[k] == w_cycle + 1) begin
+      seen_old = 1'b1;
+      if (got != old_value)
+        fail($sformatf("0x%h reads 0x%h in cycle %0d, the cycle the write with W in %0d reaches it; expected 0x%h",
+                       read_offset, got, w_cycle + 1, w_cycle, old_value));
+    end
+    if (blocking_rsample[k] == w_cycle + 2) begin
+      seen_new = 1'b1;
+      if (got != new_value)
+        fail($sformatf("0x%h reads 0x%h in cycle %0d, after the write with W in %0d; expected 0x%h", read_offset,
+                       got, w_cycle + 2, w_cycle, new_value));
+    end
+  end
+  if (!seen_old || !seen_new)
+    fail($sformatf("the timed read sampled cycles %0d to %0d, not both %0d and %0d", blocking_rsample[0],
+                   blocking_rsample[TimedBeats-1], w_cycle + 1, w_cycle + 2));
+  $display("write of 0x%h with W in cycle %0d: 0x%h reads 0x%h up to cycle %0d and 0x%h from cycle %0d", offset,
+           w_cycle, read_offset, old_value, w_cycle + 1, new_value, w_cycle + 2);
+  $display("  R beats from cycle %0d with %0d gaps", r_first, r_gaps);
+  blocking_rdata.delete();
+  blocking_rresp.delete();
+  blocking_rsample.delete();
+endtask
+
 // The cycle in which RUNNING falls once the model knows it exactly.
 task automatic fall_cycle(input int limit, output longint fall);
   longint first;
@@ -697,11 +787,11 @@ task automatic aborted_run();
   random_axi();
 endtask
 
-task automatic test_rst(input int kind);
+task automatic test_rst(input int kind, input int rate = BNQ_RATE_4);
   longint ended;
   int value;
   late_slack = 20000;
-  reset_run_setup(BNQ_RATE_4);
+  reset_run_setup(rate);
   for (int round = 0; round < 2; round++) begin
     bit compare_on = round == 1;
     if (compare_on) begin
@@ -710,7 +800,7 @@ task automatic test_rst(input int kind);
       random_axi();
     end
     allow_late = 1'b1;
-    start_run(RstLen, 2, BNQ_RATE_4, !compare_on, compare_on, 64, SliceQpsk);
+    start_run(RstLen, 2, rate, !compare_on, compare_on, 64, SliceQpsk);
     wait_played(round == 0 ? 300 : 700);
     $display("reset of kind %0d in cycle %0d", kind, cycle);
     case (kind)
@@ -747,9 +837,12 @@ task automatic test_rst(input int kind);
         access_after_reset(ended);
       end
       default: begin
-        // RUN cleared
+        // RUN cleared, in another phase of the beat schedule each round
         full_rate_axi();
+        repeat ($urandom_range(0, 3)) step();
         reg_write(BNQ_TC_REG_CTRL, ctrl_value(1'b0, 1'b1, 1'b0, 2));
+        $display("abort write with W in cycle %0d, %0d cycles after a due beat", last_w_cycle,
+                 (last_w_cycle - bnq_tc_first_beat(model)) % rate_gap(rate));
         aborted_run();
         ended = cycle;
         access_after_reset(ended);
@@ -766,7 +859,7 @@ task automatic test_rst(input int kind);
   // last beats of an aborted run leave, late
   repeat (400) step();
   load_reference(RstLen, 0, 0, 0, 0, 0, 16);
-  start_run(RstLen, 1, BNQ_RATE_4, 1'b0, 1'b1, 64, SliceQpsk);
+  start_run(RstLen, 1, rate, 1'b0, 1'b1, 64, SliceQpsk);
   wait_run(20000);
   read_all_regs();
   finish_test(RstLen);
@@ -862,6 +955,37 @@ task automatic test_regs();
   reg_write(BNQ_TC_REG_CTRL, ctrl_value(1'b1, 1'b1, 1'b0, 0));
   expect_refused("LOOPS 0 after a run");
   finish_test(128);
+endtask
+
+// Every writable register at its exact cycle, each half of the word on its
+// own and both at once, then a refused and an accepted start timed by
+// REFUSED and RUNNING.
+task automatic test_regs_timed();
+  longint w_cycle;
+  read_all_regs();
+  timed_write(BNQ_TC_REG_CTRL, BNQ_TC_REG_CTRL, 64'(ctrl_value(1'b0, 1'b1, 1'b0, 9)), 8'h0F, w_cycle);
+  timed_write(BNQ_TC_REG_LEN, BNQ_TC_REG_LEN, {32'd777, 32'd0}, 8'hF0, w_cycle);
+  timed_write(BNQ_TC_REG_SKIP, BNQ_TC_REG_SKIP, 64'd300, 8'h03, w_cycle);
+  timed_write(BNQ_TC_REG_SLICE, BNQ_TC_REG_SLICE, 64'h25, 8'h01, w_cycle);
+  timed_write(BNQ_TC_REG_LEN, BNQ_TC_REG_CTRL, {32'd1500, 32'(ctrl_value(1'b0, 1'b0, 1'b1, 3))}, 8'hFF, w_cycle);
+  timed_write(BNQ_TC_REG_CTRL, BNQ_TC_REG_CTRL, {32'd1501, 32'(ctrl_value(1'b0, 1'b0, 1'b0, 4))}, 8'h3E, w_cycle);
+
+  full_rate_axi();
+  load_capture(64, 20.0, -1, 0.0, 0.0);
+  random_axi();
+  reg_write(BNQ_TC_REG_SKIP, 0);
+  reg_write(BNQ_TC_REG_SLICE, SliceQpsk);
+  reg_write(BNQ_TC_REG_LEN, 64);
+  timed_write(BNQ_TC_REG_STATUS, BNQ_TC_REG_CTRL, 64'(ctrl_value(1'b1, 1'b1, 1'b0, 1)), 8'h0F, w_cycle);
+  expect_refused("s_axis_tready low");
+
+  engine_setup(BNQ_RATE_4, CprDefault, 16'h1C00);
+  timed_write(BNQ_TC_REG_STATUS, BNQ_TC_REG_CTRL, 64'(ctrl_value(1'b1, 1'b1, 1'b0, 1)), 8'h0F, w_cycle);
+  if ((bnq_tc_reg(model, BNQ_TC_REG_STATUS) & 1) == 0) fail("the model refused the timed start");
+  wait_run(20000);
+  read_all_regs();
+  read_words(MemCapt, 0, 64);
+  finish_test(64);
 endtask
 
 // RANDOM INITIAL STATE
@@ -1299,7 +1423,10 @@ task automatic run_test();
     "rst_dp": test_rst(1);
     "rst_enable": test_rst(2);
     "rst_abort": test_rst(3);
+    "rst_abort_m2": test_rst(3, BNQ_RATE_2);
+    "rst_abort_m1": test_rst(3, BNQ_RATE_1);
     "regs": test_regs();
+    "regs_timed": test_regs_timed();
     "random_start": test_random_start();
     "pace_m4": test_pace(BNQ_RATE_4, BNQ_RATE_2);
     "pace_m2": test_pace(BNQ_RATE_2, BNQ_RATE_1);

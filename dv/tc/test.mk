@@ -4,9 +4,10 @@ TC_PLUSARGS ?=
 TC_C := $(sort $(wildcard dv/model/bnq_model*.c)) dv/model/bnq_channel.c dv/tc/bnq_tc_source.c
 
 TOP_TESTS += tc_axi_bursts tc_axi_raw tc_axi_errors tc_axi_rate tc_play_m4 tc_play_m2 tc_play_m1 tc_cmp_clean \
-	tc_cmp_rot tc_cmp_loop tc_cmp_slip tc_rst_n tc_rst_dp tc_rst_enable tc_rst_abort tc_regs \
-	tc_random_start tc_axi_hold_w tc_axi_wrap tc_axi_strobes tc_pace_m4 tc_pace_m2 tc_pace_m1 \
-	tc_commit_keep tc_commit_rate tc_commit_pending tc_commit_pending_dp tc_cmp_16qam tc_cmp_64qam
+	tc_cmp_rot tc_cmp_loop tc_cmp_slip tc_rst_n tc_rst_dp tc_rst_enable tc_rst_abort tc_rst_abort_m2 \
+	tc_rst_abort_m1 tc_regs tc_regs_timed tc_random_start tc_axi_hold_w tc_axi_wrap tc_axi_strobes \
+	tc_pace_m4 tc_pace_m2 tc_pace_m1 tc_commit_keep tc_commit_rate tc_commit_pending tc_commit_pending_dp \
+	tc_cmp_16qam tc_cmp_64qam
 
 # AXI SLAVE
 tc_axi_bursts:
@@ -92,9 +93,22 @@ tc_rst_enable:
 tc_rst_abort:
 	$(call sim_test,$@,$(TC_F),$(TC_C),bnq_tc_tb,134,+TEST=rst_abort $(TC_PLUSARGS),)
 
+tc_rst_abort_m2:
+	$(call sim_test,$@,$(TC_F),$(TC_C),bnq_tc_tb,135,+TEST=rst_abort_m2 $(TC_PLUSARGS),)
+
+tc_rst_abort_m1:
+	$(call sim_test,$@,$(TC_F),$(TC_C),bnq_tc_tb,136,+TEST=rst_abort_m1 $(TC_PLUSARGS),)
+
 # REGISTERS, STARTS AND REFUSALS
 tc_regs:
 	$(call sim_test,$@,$(TC_F),$(TC_C),bnq_tc_tb,141,+TEST=regs $(TC_PLUSARGS),)
+
+# Register writes under a FIXED read of the same word. The slave delays the read beat that meets the
+# write by a cycle, where the interface specification keeps a read burst at one beat per cycle.
+KNOWN_FAIL += tc_regs_timed
+
+tc_regs_timed:
+	$(call sim_test,$@,$(TC_F),$(TC_C),bnq_tc_tb,142,+TEST=regs_timed $(TC_PLUSARGS),)
 
 # Every flop of the test chip starts from a random value.
 tc_random_start:
