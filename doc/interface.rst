@@ -1012,18 +1012,23 @@ memories stay in use until then.
 
 A run is aborted by a write with RUN clear, when ``s_axis_tready`` falls (a
 datapath reset, ``CTRL.ENABLE`` cleared), or when ``mode_rate`` changes. The
-cycle of the abort is the one in which the write reaches the registers, the
+cycle of the cause is the one in which the write reaches the registers, the
 first one with ``s_axis_tready`` low, or the first one after the start in
 which ``mode_rate`` shows another rate than in the cycle of the start, also
-while the run waits for its first memory read. Playback stops at once: no
-beat is played in the cycle of the abort or after it. Capture and
-compare take no beat from the cycle of the abort on. The beats taken before
-are stored and counted, and 8 cycles after the abort ``RUNNING`` falls and
+while the run waits for its first memory read. The abort takes effect in the
+next cycle, the cycle of the abort. No beat is played in the cycle of the
+abort or after it. A beat due in the cycle of the cause is still played, and
+the engine takes it as any other beat, so after a write or a rate change it
+enters the engine, and after ``s_axis_tready`` fell it does not. Capture and
+compare take no beat from the cycle of the abort on, and take a beat that
+leaves in the cycle of the cause. The beats taken are stored and counted, and
+8 cycles after the abort (9 after the cause) ``RUNNING`` falls and
 ``ABORTED`` is set. ``RATE_CHANGE`` is set with it when ``mode_rate`` shows
-another rate in the cycle of the abort, whatever else aborts the run in that
-cycle. A run is running until ``RUNNING`` falls, so a cause in the 8 cycles
+another rate in the cycle of the abort, whatever the cause was, so a rate
+change in the cycle after a write or a fall of ``s_axis_tready`` also sets
+it. A run is running until ``RUNNING`` falls, so a cause in the 8 cycles
 after its last output beat was due still aborts it, and ``ABORTED`` is then
-set instead of ``DONE``. A cause after the cycle of the abort, or a change of
+set instead of ``DONE``. Any other cause after the first, or a change of
 ``mode_rate`` while no run is running, changes nothing. The counters then
 keep their values. An abort other than by a datapath reset leaves the
 engine's stream open without ``tlast``, so the outputs of the last beats

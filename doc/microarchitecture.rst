@@ -207,6 +207,16 @@ drain. After ``rst_n`` there is nothing to drain either, and the datapath
 leaves reset two cycles after ``csr_dp_rst_n`` rises. A set in the first
 cycle after ``rst_n`` comes during that reset and is handled as above.
 
+``s_axis_tready`` is a flop in ``bnq_rst_drain`` on the synchronized reset.
+Its input is the value that ready will have in the next cycle: the drain
+machine idle in its next state, and ``csr_input_open_next`` from
+``bnq_csr``, which is high when ``CTRL.ENABLE`` will be set and
+``CTRL.DP_RESET`` clear after the write of the current cycle. Ready is
+therefore high exactly when ``CTRL.ENABLE`` and ``drain_dp_rst_n`` are high
+and ``drain_hold`` is low, in the same cycles as a decode of those flops
+would give, and never while ``bnq_in`` is in reset. ``bnq_in`` takes it as an
+input and uses its reset only on its own flops.
+
 ``bnq_csr_epoch`` shows the hold as ``STATUS.DP_RESET``. A flag is set by the
 write that sets ``CTRL.DP_RESET`` and cleared in the first cycle with
 ``drain_hold`` low, and the status bit is the flag and ``drain_hold``. The
@@ -254,16 +264,19 @@ Signal            Timing
                   flop and reads 0.
 ``tc_run_start``  One cycle, the first of the run state, when the playback memory is
                   idle and, for a run that uses it, the capture memory as well
-``tc_run_abort``  Combinational, in the cycle of the cause, in the wait and run states
-                  only: a ``TC_CTRL`` write with byte 0 and RUN clear, ``s_axis_tready``
-                  of the engine low, or ``tc_mode_rate`` other than ``tc_rate``
+``tc_run_abort``  A flop, high for one cycle, the cycle after the cause. The cause is
+                  decoded in the wait and run states only: a ``TC_CTRL`` write with
+                  byte 0 and RUN clear, ``s_axis_tready`` of the engine low, or
+                  ``tc_mode_rate`` other than ``tc_rate``
 ================  ======================================================================
 
-An abort moves the machine to drain for 7 cycles, so ``RUNNING`` reads 0 and
-``ABORTED`` reads 1 in the 8th cycle after the abort. ``tc_rate_abort_q``
-remembers whether ``tc_mode_rate`` differed from ``tc_rate`` in the cycle of
-the abort, whatever else aborted the run then, and becomes ``RATE_CHANGE``
-together with ``ABORTED``. A change of ``tc_mode_rate`` in drain or idle has no
+The machine decides the abort in the cycle of the cause, so a cause wins over
+``tc_cap_done`` and over the move from wait to run in that cycle, and no
+``tc_run_start`` follows it. It enters drain for 8 cycles in the next cycle,
+the cycle of ``tc_run_abort``, so ``RUNNING`` reads 0 and ``ABORTED`` reads 1
+in the 8th cycle after ``tc_run_abort``. ``tc_rate_abort_q`` takes whether
+``tc_mode_rate`` differs from ``tc_rate`` in the cycle of ``tc_run_abort``,
+whatever caused it, and becomes ``RATE_CHANGE`` together with ``ABORTED``. A change of ``tc_mode_rate`` in drain or idle has no
 effect. An accepted start clears ``RATE_CHANGE`` with ``DONE``, ``ABORTED``
 and ``REFUSED``. ``tc_cap_done`` from ``bnq_tc_cap`` ends a run that was not
 aborted, and the machine is idle with ``DONE`` in the next cycle.
@@ -284,10 +297,11 @@ no gap at a pass end. The word is in the read register two cycles after the
 read, and the beat is presented from a register in the next cycle, with
 frame start on beat 0 of every pass and ``tlast`` on the last beat of the run.
 ``tc_play_tvalid`` is that register gated by ``!tc_run_abort``, so no beat
-reaches the engine in the cycle of an abort. The abort also stops the reads
-and drops the beats in flight. The gate is a combinational path from the
-engine's ``mode_rate`` and ``s_axis_tready`` back to its ``s_axis_tvalid``.
-Neither output depends on ``s_axis_tvalid``, so the path forms no loop.
+reaches the engine in the cycle of an abort, while the beat of the cycle of
+the cause is still presented. The abort also stops the reads and drops the
+beats in flight. Both terms of the gate are flops, so no path runs from the
+engine's ``mode_rate`` or ``s_axis_tready`` to its ``s_axis_tvalid`` within a
+cycle.
 ``tc_play_first`` and ``tc_play_last`` mark the first and last played beats of
 the run, in the cycle the engine takes them.
 
@@ -298,7 +312,8 @@ Capture and compare
 beat from then on (``tc_taken``), and ends the run L cycles after
 ``tc_play_last``, whether or not that beat left the engine.
 ``tc_run_abort`` masks ``tc_taken`` in its own cycle and disarms the unit, so
-no beat is taken from the cycle of the abort on. A taken beat is written to
+no beat is taken from the cycle of the abort on, and a beat of the cycle of
+the cause is taken. A taken beat is written to
 the capture memory one cycle later, or enters ``bnq_tc_cmp``. ``tc_cap_done``
 is raised 7 cycles after the end, and the state register of ``bnq_tc_ctrl``
 adds the eighth. By then every taken beat is stored and counted. An abort in
