@@ -19,14 +19,15 @@ enum { RESP_OKAY = 0, RESP_SLVERR = 2, RESP_DECERR = 3, RESP_OKAY_OR_SLVERR = 4 
 #define CTRL_MASK 0xFF06u /* CAPTURE, COMPARE and LOOPS; RUN reads RUNNING */
 
 /* A register write reaches the registers in the cycle after its W handshake
-   while the B channel has room, so a start or an abort happens in that cycle
-   and a read sees the new value from the next one. The model is sure of the
+   while the B channel has room, so a start happens in that cycle, a write
+   with RUN clear aborts a run in the next one, and a read sees the new value
+   from the next one. The model is sure of the
    room when no other write burst awaits its response and the address came no
    later than the data. Otherwise it allows a later arrival by the margins
    below. The specification fixes the beat schedule relative to the first
    played beat, and leaves the start to first beat delay open. */
 #define START_MAX 32  /* start write, or last beat of an earlier burst, to the first played beat */
-#define ABORT_TOL 4   /* W handshake to the abort when the B channel may be full */
+#define ABORT_TOL 4   /* W handshake to the cause of an abort when the B channel may be full */
 #define WRITE_TOL 4   /* extra cycles before a read sees a write when the B channel may be full */
 #define EDGE_TOL 4    /* run start or end to a burst whose answer is then open */
 #define COUNT_LAG 8   /* output beat to the counters and the lock */
@@ -101,7 +102,7 @@ typedef struct {
   long long abort_lo, abort_hi; /* range of the abort cycle, one cycle once it is known */
   int rate, gap, len, loops, capture, compare, win, shift, fmt;
   long total, played, taken, dropped;
-  int rate_change;
+  long long play_until; /* no played beat is due from this cycle on once the run is aborted */
   long long mem_free, early_free;
   int wait_bursts, early_bursts;
   long long fall, fall_open; /* RUNNING falls in a cycle from fall to fall_open, -1 before */
@@ -341,8 +342,11 @@ int bnq_tc_apb_write(void *h, long long cycle, int addr, int data) {
     }
     if (!(m->eng_ctrl & 2u) && (old & 2u)) m->ready_from = m->dp_set + 259 > cycle + 2 ? m->dp_set + 259 : cycle + 2;
 
-    /* the first cycle with s_axis_tready low */
-    if (!tready(m, cycle + 1) && m->run.active) run_abort(m, cycle + 1, cycle + 1);
+    /* The first cycle with s_axis_tready low is the cause. The beat due then is presented and not taken. */
+    if (!tready(m, cycle + 1) && m->run.active) {
+      run_abort(m, cycle + 2, cycle + 2);
+      m->run.play_until = cycle + 1;
+    }
   }
   return err;
 }
@@ -458,6 +462,7 @@ static void run_abort(tc_model *m, long long lo, long long hi) {
   r->abort_at = lo;
   r->abort_lo = lo;
   r->abort_hi = hi;
+  r->play_until = lo;
   r->fall = lo + RUN_TAIL;
   r->fall_open = hi + RUN_TAIL;
   if (lo == hi) {
@@ -475,6 +480,7 @@ static void abort_narrow(tc_model *m, long long lo, long long hi) {
   if (hi < r->abort_hi) r->abort_hi = hi;
   if (r->abort_hi < r->abort_lo) r->abort_hi = r->abort_lo;
   r->abort_at = r->abort_lo;
+  r->play_until = r->abort_lo;
   r->fall = r->abort_lo + RUN_TAIL;
   r->fall_open = r->abort_hi + RUN_TAIL;
 }
@@ -492,7 +498,7 @@ static void reg_reach(tc_model *m, long long t, const tc_reg_write *w) {
     int run_written = w->bytes & 1;
     int run_bit = w->data & 1;
     if (m->r.running || m->next_start) {
-      if (run_written && !run_bit && m->run.active) run_abort(m, t, w->exact ? t : t + ABORT_TOL - 1);
+      if (run_written && !run_bit && m->run.active) run_abort(m, t + 1, w->exact ? t + 1 : t + ABORT_TOL);
       return;
     }
     if (run_written && run_bit) {
@@ -771,17 +777,15 @@ static void played_beat(tc_model *m, const tc_probe *p) {
     tc_fail(m, "played beat %ld in cycle %lld, after the abort in cycle %lld", r->played, p->cycle, r->abort_hi);
   }
 
-  /* A landing shows on mode_rate from the next cycle. A rate other than the one at the start aborts the run there. */
+  /* A landing shows on mode_rate from the next cycle. A rate other than the one at the start is the cause of
+     an abort in the cycle after. */
   int epoch = eng_status(m, p->cycle) & ENG_EPOCH;
   bnq_model_beat(m->eng, p->cycle, p->tdata, p->sof, p->last);
   if ((eng_status(m, p->cycle) & ENG_EPOCH) != epoch) {
     m->rate_prev = m->rate;
     m->rate = m->pending_rate;
     m->rate_since = p->cycle + 1;
-    if (m->rate != r->rate && r->active) {
-      r->rate_change = 1;
-      run_abort(m, p->cycle + 1, p->cycle + 1);
-    }
+    if (m->rate != r->rate && r->active) run_abort(m, p->cycle + 2, p->cycle + 2);
   }
 }
 
@@ -816,7 +820,7 @@ static void run_end(tc_model *m, long long cycle) {
     m->r.done = 1;
   } else {
     m->r.aborted = 1;
-    m->r.rate_change = r->rate_change;
+    m->r.rate_change = rate_at(m, r->abort_at) != r->rate;
   }
   hist_push(m, r->fall);
 }
@@ -847,7 +851,7 @@ void bnq_tc_step(void *h, long long cycle) {
   }
   if (!r->active && r->abort_lo >= 0 && r->abort_lo == r->abort_hi && r->t0 >= 0 && r->played < r->total) {
     long long due = r->t0 + (long long)r->played * r->gap;
-    if (due < r->abort_lo && due < cycle && due >= cycle - 1)
+    if (due < r->play_until && due < cycle && due >= cycle - 1)
       tc_fail(m, "played beat %ld due in cycle %lld never came, the abort takes effect in cycle %lld", r->played, due,
               r->abort_lo);
   }
