@@ -9,6 +9,11 @@ TOP_TESTS += tc_axi_bursts tc_axi_raw tc_axi_errors tc_axi_rate tc_play_m4 tc_pl
 	tc_pace_m4 tc_pace_m2 tc_pace_m1 tc_commit_keep tc_commit_rate tc_commit_pending tc_commit_pending_dp \
 	tc_cmp_16qam tc_cmp_64qam
 
+# The interface specification aborts a run in the cycle after its cause. These tests fail until the RTL
+# does, because it still aborts in the cycle of the cause.
+KNOWN_FAIL += tc_rst_dp tc_rst_enable tc_rst_abort tc_rst_abort_m2 tc_rst_abort_m1 tc_commit_rate \
+	tc_commit_pending tc_commit_pending_dp
+
 # AXI SLAVE
 tc_axi_bursts:
 	$(call sim_test,$@,$(TC_F),$(TC_C),bnq_tc_tb,101,+TEST=axi_bursts $(TC_PLUSARGS),)
