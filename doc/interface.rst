@@ -166,24 +166,130 @@ an input beat that arrives in cycle ``t`` gives ``m_axis_tvalid`` high with its
 output in cycle ``t+128``. L is the same in every mode, for every setting and
 for every network shape. It is readable in ``LATENCY``.
 
-L holds for any source that keeps up a minimum fraction of the mode rate over
-every window of 64 beats:
+The output of a beat needs the slots that follow it, up to the look-ahead of
+the MIMO window, the BPS window and the MLP window. L therefore holds only for
+a source that sends those later beats soon enough. Take beat ``b`` arriving
+in ``t_b`` and beat ``b+h`` of the same segment arriving in ``t_(b+h)``, with
+``h = N/8 + 2`` for a BPS window of N symbols (10 for N = 64). Beat ``b``
+leaves at L when
 
-=====  ==================================  =========================
-Mode   Mode rate                           Minimum source rate
-=====  ==================================  =========================
-4      1 beat per clock                    1 beat in 4 clocks
-2      1 beat in 2 clocks                  1 beat in 4 clocks
-1      1 beat in 4 clocks                  5 beats in 24 clocks
-=====  ==================================  =========================
+  ``t_(b+h) - t_b <= B``
 
-A source below the minimum can make an output beat late. A late beat leaves as
-soon as it is ready. It increments ``CNT_LATE`` and sets ``ERR.LATE``. Later
-beats keep their own release times but never leave before an earlier beat.
-The last beats of a stream leave on time after ``tlast`` whatever follows.
+with the bound B of its mode:
+
+=====  ======  ===============  ======  ====  =====================================
+Mode   Slots   Look-ahead       q       B     Example for N = 64
+       a beat  MIMO, BPS, MLP
+=====  ======  ===============  ======  ====  =====================================
+4      1       1, N/8, 1        0       53    10 beats in 53 cycles
+2      2       2, N/4, 2        1       52    10 beats in 52 cycles
+1      4       3, N/2, 4        2       51    10 beats in 51 cycles
+=====  ======  ===============  ======  ====  =====================================
+
+The look-ahead of the three units adds up to ``(h-1) 4/S + q + 1`` slots after
+the last slot of beat ``b``, which is slot ``q`` of beat ``b+h``. From the
+latency table, that slot reaches ``m_axis`` ``4 + q + 6 + 18 + 43 + 4 = 75 +
+q`` cycles after beat ``b+h`` arrives: arrival to the first slot, the cutter
+spread to slot ``q``, and the fixed delays of ``bnq_mimo``, ``bnq_cpr``,
+``bnq_mlp`` and ``bnq_out``. Leaving at ``t_b + 128`` needs ``t_(b+h) + 75 + q
+<= t_b + 128``, so ``B = 53 - q``. B does not depend on N, because a longer
+window moves beat ``b+h`` further out by whole beats.
+
+The bound assumes that every beat starts its cutting in the cycle after it
+arrives, which holds when beats are at least 4/S cycles apart. A beat that
+waits in the input buffer for ``w`` cycles counts as arriving ``w`` cycles
+later. Segment ends and changes of setting need more care:
+
+- When an honoured ``tlast`` ends the stream at beat ``b+j`` with ``j < h``,
+  the drain pads stand in for the missing beats at the mode rate. Beat ``b``
+  then leaves at L when ``t_(b+j) - t_b <= B - (h-j) 4/S``, whatever follows
+  the ``tlast``, as long as at least one pad is cut after it. When the next
+  stream starts cutting in the cycle after the ``tlast`` beat, no pad is cut,
+  and its first beats take the place of the missing look-ahead as at an epoch
+  boundary.
+- Before an epoch boundary, the first beats of the next epoch take the place
+  of the missing look-ahead, and each unit passes them only when their own
+  window in the new segment is complete.
+- After a change of mode or BPS window that shortens a unit's look-ahead,
+  that unit keeps the backlog of the old look-ahead for as long as the slots
+  come back to back. A mode-1 epoch at full rate followed by mode 4 leaves
+  2 + 24 + 3 = 29 slots of backlog, and each cycle in which no slot is cut
+  removes one.
+
+No bound is given for the last two cases, nor for a stream end without a pad.
+There the readiness rule below alone decides which beats are late.
+
+A source outside the rule can make an output beat late. A late beat leaves as
+soon as it is ready, in order, with correct data. It increments ``CNT_LATE``
+and sets ``ERR.LATE``.
 
 Output ``m_axis_tlast`` is high on the output of an input beat whose ``tlast``
 was honoured.
+
+Readiness
+^^^^^^^^^
+
+The cycle in which a beat is ready follows from the arrival cycles alone, and
+the reference model computes it as below. All cycles are counted from the
+same origin as the arrival cycles.
+
+Cutting. Take the accepted beats in order (a dropped beat has no place, a
+replacing beat has its own arrival cycle). Beat ``b`` with ``P_b = 4/S``
+slots starts its cutting in
+
+  ``s_b = max(t_b + 1, s_(b-1) + P_(b-1))``
+
+and its slot ``q`` is cut in ``s_b + q``. The first beat after either reset
+has no second term. After the last slot of a beat with
+an honoured ``tlast`` is cut in cycle ``F``, one pad is cut in each cycle
+from ``F+1`` to ``F+40`` until the first cycle in which a beat is cut, and no
+pad after it. The pads that the datapath reset adds never affect a beat that
+leaves, so they can be left out.
+
+Slot stream. Number the data slots and pads ``k = 0, 1, ...`` in the order
+they are cut, and call the cut cycle ``c_k``. Slot ``k`` enters ``bnq_mimo``
+in ``e_0(k) = c_k + 3``.
+
+Units. The three windowed units follow in order, U = 1 (``bnq_mimo``), 2
+(``bnq_cpr``) and 3 (``bnq_mlp``), with a look-ahead ``A_U`` in slots and a
+fixed delay ``D_U`` in cycles:
+
+=====  ============  ===========================  ======
+U      Unit          ``A_U`` in modes 4, 2, 1     ``D_U``
+=====  ============  ===========================  ======
+1      ``bnq_mimo``  1, 2, 3                      6
+2      ``bnq_cpr``   N/(2S): N/8, N/4, N/2        18
+3      ``bnq_mlp``   1, 2, 4                      43
+=====  ============  ===========================  ======
+
+``A_U`` and N are those of the epoch of slot ``k``. The slot that closes
+slot ``k`` in unit U is
+
+- ``n_U(k) = k`` when slot ``k`` is a pad;
+- otherwise ``n_U(k)`` is the smaller of ``k + A_U`` and the first ``j > k``
+  whose slot is a pad or belongs to another segment.
+
+Unit U passes slot ``k`` in
+
+  ``g_U(k) = max(e_(U-1)(n_U(k)), g_U(k-1) + 1)``
+
+and presents it to the next unit in ``e_U(k) = g_U(k) + D_U``. The second
+term of the maximum is absent for the first slot after either reset. It
+carries the backlog from one slot to the next, so that a unit passes at most
+one slot per cycle. A slot whose closing slot has not been cut waits without
+a limit.
+
+Release. The last slot of beat ``b``, slot ``k``, has its result at
+``bnq_out`` in ``R_b = e_3(k)``. ``bnq_out`` needs four more cycles to add,
+requantize and release it, so beat ``b`` leaves in
+
+  ``o_b = max(t_b + 128, R_b + 4)``
+
+and is late when ``R_b > t_b + 124``. Each late beat increments
+``CNT_LATE`` once and sets ``ERR.LATE`` as it leaves. Beats leave in
+order, because ``t_b`` and ``R_b`` both increase with ``b``. After the write
+that sets ``DP_RESET`` in cycle ``t``, a beat with ``o_b > t`` is lost: it
+neither leaves nor counts as late (see `Resets`_).
 
 Latency table
 ~~~~~~~~~~~~~
@@ -191,7 +297,7 @@ Latency table
 L = 128 cycles covers the worst internal delay, mode 1 at full rate with a
 64-symbol BPS window. The budget is what every unit must meet in every mode,
 and the design column is the delay of the RTL as built, counted in its unit
-tests.
+tests. A look-ahead is counted at one slot per cycle.
 
 =================================================  ==========  ==========
 Stage, mode 1                                      Budget      Design
@@ -199,19 +305,20 @@ Stage, mode 1                                      Budget      Design
 ``bnq_in``: arrival to first slot, AGC             4           4
 cutter spread (last slot of the beat)              3           3
 ``bnq_mimo``: look-ahead 3 slots, multiply tree    3 + 6       3 + 6
-``bnq_cpr``: NCO, look-ahead N/(2S) = 32, BPS,     52          18 + 32
+``bnq_cpr``: NCO, look-ahead N/(2S) = 32, BPS,     52          32 + 18
 unwrap, final rotation and decision
-``bnq_mlp``: look-ahead 4, quantization, layers    52          47
+``bnq_mlp``: look-ahead 4, quantization, layers    52          4 + 43
 padded to the worst legal shape, delay of the
 linear symbol
 ``bnq_out``: add, requantize, pack                 4           4
 total                                              124         117
 =================================================  ==========  ==========
 
-In mode 4 the look-ahead is 1 + 8 + 1 slots, which leaves room for the backlog
-of up to 29 slots that the windows carry after a change from mode 1 at full
-rate. ``bnq_cpr`` also releases the tail of a segment as soon as a slot of the
-next segment or a pad arrives, which shortens that backlog.
+In mode 4 the look-ahead is 1 + 8 + 1 slots and in mode 2 it is 2 + 16 + 2
+slots. This leaves room for the backlog that the windows carry after a change
+from mode 1 at full rate, 29 slots into mode 4 and 19 slots into mode 2.
+``bnq_cpr`` releases the tail of a segment as soon as a slot of the next
+segment or a pad arrives, which shortens that backlog.
 
 A shorter BPS window only shortens the look-ahead of ``bnq_cpr``, which is
 N/(2S) slots for every multiple of 8 from 8 to 64 symbols (1 to 32 slots).
