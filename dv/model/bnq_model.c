@@ -48,15 +48,39 @@ typedef struct {
   long first_slot;
   int nslots;
   int lost;
+  long seq; /* its place among the beats that entered the cutter */
 } beat_t;
 
 typedef struct {
   uint32_t tdata[5];
   int tuser, tlast;
-  long long release;
-  long last_slot, need; /* its last slot, and the slot whose entry makes it ready */
-  int ready;
+  long seq;
+  const bnq_cfg *cfg;
+  int start, shown; /* shown: handed to the monitor */
 } out_t;
+
+/* READINESS */
+#define UNITS 3
+#define PAD_CYCLES 40
+
+static const int unit_delay[UNITS] = {6, 18, 43};
+
+/* one data slot or pad as it is cut */
+typedef struct {
+  long long cut;
+  int pad, first;
+  long seg;
+  int look[UNITS];
+  long long enter[UNITS + 1]; /* enter[0]: into bnq_mimo, enter[U]: out of unit U */
+  long long pass[UNITS];
+} tslot_t;
+
+/* timing of one beat that entered the cutter */
+typedef struct {
+  long long arrival, leave;
+  long last;
+  int known, late, lost;
+} tbeat_t;
 
 typedef struct {
   int stream_open;
@@ -79,7 +103,7 @@ typedef struct {
 
   /* counters, as a running total less the value at the last clear */
   uint64_t cnt_overrun, cnt_late, cnt_short, cnt_in, cnt_out;
-  long long *rel;  /* release cycles of output beats not yet released */
+  long long *rel; /* leaving cycles of output beats not yet left, negative when late */
   long rel_head, rel_count, rel_cap;
   uint64_t base_sat[SP_N], base_slip[2], base_sing;
 
@@ -114,8 +138,21 @@ typedef struct {
   long out_head, out_count, out_cap;
 
   long long now;
-  long long ready_at;              /* cutter entry of the last beat */
-  long entered_slots, closed_slots; /* slots entered, and slots of closed segments */
+
+  /* slot stream and beat timing */
+  tslot_t *ts;
+  long ts_base, ts_count, ts_cap;
+  long ts_done[UNITS]; /* slots each unit has passed */
+  long ts_seg;
+  int ts_first;
+  int pad_on;
+  long long pad_next, pad_end;
+  long long last_cut;
+  tbeat_t *tb;
+  long tb_base, tb_count, tb_cap, tb_resolved;
+  long busy_seq;
+  long busy_change;
+  int out_late;
 } model_t;
 
 /* SETTINGS */
@@ -200,26 +237,145 @@ static int bank_locked(model_t *m, int b, long long cycle) {
 }
 
 /* OUTPUT BEATS */
-/* Look-ahead of the datapath in slots after the last slot of a beat: the MIMO and MLP windows in the
-   latency table (1 + 1 in mode 4, 3 + 4 in mode 1, and 1 + 1 taken for mode 2, which the table does not
-   give) and N/(2S) for BPS. */
-static long look_ahead(const bnq_cfg *c) {
-  long windows = c->rate == 2 ? 7 : 2;
-  return windows + (8L * (c->bps_n + 1)) / (2 * c->S);
+static long ts_end(const model_t *m) { return m->ts_base + m->ts_count; }
+
+static tslot_t *ts_at(model_t *m, long k) { return &m->ts[k - m->ts_base]; }
+
+static void ts_clear(model_t *m) {
+  m->ts_base += m->ts_count;
+  m->ts_count = 0;
+  for (int u = 0; u < UNITS; u++) m->ts_done[u] = m->ts_base;
+  m->ts_first = 1;
+  m->pad_on = 0;
 }
 
-/* A beat is ready once the slot it waits for has entered or its segment is closed. A beat not ready
-   before its release cycle is late and leaves once ready. */
-static void mark_ready(model_t *m, int all) {
+static void ts_push(model_t *m, long long cycle, int pad, const bnq_cfg *c) {
+  long keep = m->ts_done[UNITS - 1] - 1;
+  if (m->ts_count == m->ts_cap && keep > m->ts_base) {
+    memmove(m->ts, m->ts + (keep - m->ts_base), sizeof(tslot_t) * (size_t)(ts_end(m) - keep));
+    m->ts_count -= keep - m->ts_base;
+    m->ts_base = keep;
+  }
+  if (m->ts_count == m->ts_cap) {
+    m->ts_cap = m->ts_cap ? 2 * m->ts_cap : 1024;
+    m->ts = realloc(m->ts, sizeof(tslot_t) * (size_t)m->ts_cap);
+  }
+  tslot_t *t = &m->ts[m->ts_count++];
+  memset(t, 0, sizeof(*t));
+  t->cut = cycle;
+  t->pad = pad;
+  t->first = m->ts_first;
+  t->seg = m->ts_seg;
+  t->enter[0] = cycle + 3;
+  if (!pad) {
+    int steps = 4 / c->S;
+    t->look[0] = steps == 4 ? 3 : steps;
+    t->look[1] = 8 * (c->bps_n + 1) / (2 * c->S);
+    t->look[2] = steps;
+  }
+  m->ts_first = 0;
+  m->last_cut = cycle;
+}
+
+/* Pads follow the last slot of a stream until a beat is cut, for at most PAD_CYCLES cycles. */
+static void pads_until(model_t *m, long long cycle) {
+  while (m->pad_on && m->pad_next <= cycle) {
+    ts_push(m, m->pad_next, 1, 0);
+    if (m->pad_next++ == m->pad_end) m->pad_on = 0;
+  }
+}
+
+/* The slot that closes slot k in unit u, or -1 while it is not yet cut. */
+static long ts_close(model_t *m, int u, long k) {
+  tslot_t *t = ts_at(m, k);
+  if (t->pad) return k;
+  for (long j = k + 1; j <= k + t->look[u]; j++) {
+    if (j >= ts_end(m)) return -1;
+    tslot_t *n = ts_at(m, j);
+    if (n->pad || n->seg != t->seg) return j;
+  }
+  return k + t->look[u];
+}
+
+static void ts_run(model_t *m) {
+  for (int u = 0; u < UNITS; u++) {
+    long limit = u == 0 ? ts_end(m) : m->ts_done[u - 1];
+    while (m->ts_done[u] < ts_end(m)) {
+      long k = m->ts_done[u];
+      long n = ts_close(m, u, k);
+      if (n < 0 || n >= limit) break;
+      tslot_t *t = ts_at(m, k);
+      long long g = ts_at(m, n)->enter[u];
+      if (!t->first && g < ts_at(m, k - 1)->pass[u] + 1) g = ts_at(m, k - 1)->pass[u] + 1;
+      t->pass[u] = g;
+      t->enter[u + 1] = g + unit_delay[u];
+      m->ts_done[u]++;
+    }
+  }
+}
+
+static void rel_push(model_t *m, long long v) {
+  if (m->rel_head + m->rel_count == m->rel_cap) {
+    memmove(m->rel, m->rel + m->rel_head, sizeof(long long) * (size_t)m->rel_count);
+    m->rel_head = 0;
+    if (m->rel_count == m->rel_cap) {
+      m->rel_cap = m->rel_cap ? 2 * m->rel_cap : 256;
+      m->rel = realloc(m->rel, sizeof(long long) * (size_t)m->rel_cap);
+    }
+  }
+  m->rel[m->rel_head + m->rel_count++] = v;
+}
+
+static tbeat_t *tb_at(model_t *m, long seq) { return &m->tb[seq - m->tb_base]; }
+
+/* A beat whose last slot has left bnq_mlp knows its leaving cycle. */
+static void tb_resolve(model_t *m) {
+  ts_run(m);
+  while (m->tb_resolved < m->tb_base + m->tb_count) {
+    tbeat_t *b = tb_at(m, m->tb_resolved);
+    if (!b->lost) {
+      if (b->last >= m->ts_done[UNITS - 1]) break;
+      long long ready = ts_at(m, b->last)->enter[UNITS];
+      b->late = ready > b->arrival + LATENCY - 4;
+      b->leave = b->late ? ready + 4 : b->arrival + LATENCY;
+      b->known = 1;
+      rel_push(m, b->late ? -b->leave - 1 : b->leave);
+      if (m->tb_resolved == m->busy_seq && m->inflight == m->busy_change) m->busy_end = b->leave + 1;
+    }
+    m->tb_resolved++;
+  }
+}
+
+static void tb_add(model_t *m, beat_t *b) {
+  long keep = m->tb_resolved;
+  if (m->out_count > 0 && m->outs[m->out_head].seq < keep) keep = m->outs[m->out_head].seq;
+  for (long i = m->beat_head; i < m->beat_count; i++)
+    if (m->beats[i].seq < keep) keep = m->beats[i].seq;
+  if (m->tb_count == m->tb_cap && keep > m->tb_base) {
+    memmove(m->tb, m->tb + (keep - m->tb_base), sizeof(tbeat_t) * (size_t)(m->tb_base + m->tb_count - keep));
+    m->tb_count -= keep - m->tb_base;
+    m->tb_base = keep;
+  }
+  if (m->tb_count == m->tb_cap) {
+    m->tb_cap = m->tb_cap ? 2 * m->tb_cap : 1024;
+    m->tb = realloc(m->tb, sizeof(tbeat_t) * (size_t)m->tb_cap);
+  }
+  b->seq = m->tb_base + m->tb_count;
+  tbeat_t *t = &m->tb[m->tb_count++];
+  memset(t, 0, sizeof(*t));
+  t->arrival = b->arrival;
+  t->last = ts_end(m) - 1;
+}
+
+/* Output beats go to the monitor in order once their leaving cycle is known. */
+static void mon_feed(model_t *m) {
   for (long i = m->out_head; i < m->out_head + m->out_count; i++) {
     out_t *o = &m->outs[i];
-    if (o->ready) continue;
-    if (!all && o->need >= m->entered_slots && o->last_slot >= m->closed_slots) break;
-    o->ready = 1;
-    if (m->ready_at >= o->release) {
-      m->cnt_late++;
-      m->err |= 1u << ERR_LATE;
-    }
+    if (o->shown) continue;
+    tbeat_t *t = tb_at(m, o->seq);
+    if (!t->known) break;
+    bnq_mon_beat(&m->mon, t->leave, o->tdata, o->cfg, o->start);
+    o->shown = 1;
   }
 }
 
@@ -259,35 +415,30 @@ static void emit_beat(model_t *m, beat_t *b) {
           if ((bit & 31) > 22) o.tdata[(bit >> 5) + 1] |= (uint32_t)(field >> (32 - (bit & 31)));
         }
     }
-    if (s->done_mark && s->done_change && s->done_change == m->inflight && !b->lost)
-      m->busy_end = b->arrival + LATENCY + 1;
+    if (s->done_mark && s->done_change && s->done_change == m->inflight && !b->lost) {
+      m->busy_seq = b->seq;
+      m->busy_change = s->done_change;
+      if (tb_at(m, b->seq)->known) m->busy_end = tb_at(m, b->seq)->leave + 1;
+    }
     bnq_eng_add_sat(e, s, SP_OUT, slot_sat);
     sat |= slot_sat > 0;
   }
   o.tuser = (b->sof ? 1 : 0) | (sat ? 2 : 0) | (slip ? 4 : 0) | (nocorr ? 8 : 0);
   o.tlast = b->honoured;
-  o.release = b->arrival + LATENCY;
-  o.last_slot = b->first_slot + b->nslots - 1;
-  o.need = o.last_slot + look_ahead(c);
+  o.seq = b->seq;
+  o.cfg = c;
+  o.start = b->landing || b->rstart;
   if (!b->lost) {
     out_push(m, &o);
-    mark_ready(m, 0);
-    bnq_mon_beat(&m->mon, o.release, o.tdata, c, b->landing || b->rstart);
-    if (m->rel_head + m->rel_count == m->rel_cap) {
-      memmove(m->rel, m->rel + m->rel_head, sizeof(long long) * (size_t)m->rel_count);
-      m->rel_head = 0;
-      if (m->rel_count == m->rel_cap) {
-        m->rel_cap = m->rel_cap ? 2 * m->rel_cap : 256;
-        m->rel = realloc(m->rel, sizeof(long long) * (size_t)m->rel_cap);
-      }
-    }
-    m->rel[m->rel_head + m->rel_count++] = o.release;
+    mon_feed(m);
   }
 }
 
 /* Runs the datapath as far as the input allows and queues every finished beat. */
 static void advance(model_t *m) {
   bnq_eng *e = &m->eng;
+  tb_resolve(m);
+  mon_feed(m);
   bnq_mon_pump(&m->mon, e);
   while (m->beat_head < m->beat_count) {
     beat_t *b = &m->beats[m->beat_head];
@@ -316,10 +467,19 @@ static void beat_enter(model_t *m, beat_t *b, long long entry) {
   m->cut_end = entry + nslots - 1;
   bnq_mon_enter(&m->mon, b->arrival, e->base + e->count);
 
+  pads_until(m, entry - 1);
+  m->pad_on = 0;
   if (b->new_seg || m->st.force_seg) {
-    m->closed_slots = e->base + e->count;
+    m->ts_seg++;
     bnq_eng_new_seg(e);
     m->st.force_seg = 0;
+  }
+  for (int q = 0; q < nslots; q++) ts_push(m, entry + q, 0, c);
+  tb_add(m, b);
+  if (b->honoured) {
+    m->pad_on = 1;
+    m->pad_next = entry + nslots;
+    m->pad_end = entry + nslots - 1 + PAD_CYCLES;
   }
   b->first_slot = e->base + e->count;
   b->nslots = nslots;
@@ -347,11 +507,7 @@ static void beat_enter(model_t *m, beat_t *b, long long entry) {
     }
     bnq_agc_slot(e, s, raw);
   }
-  m->entered_slots = e->base + e->count;
-  if (b->honoured) {
-    bnq_eng_close_seg(e);
-    m->closed_slots = m->entered_slots;
-  }
+  if (b->honoured) bnq_eng_close_seg(e);
   if (b->rstart) m->dp_change = 0;
   if (b->short_tlast) {
     m->cnt_short++;
@@ -363,9 +519,7 @@ static void beat_enter(model_t *m, beat_t *b, long long entry) {
     m->beats = realloc(m->beats, sizeof(beat_t) * (size_t)m->beat_cap);
   }
   m->beats[m->beat_count++] = *b;
-  m->ready_at = entry;
   advance(m);
-  mark_ready(m, 0);
 }
 
 static long long wait_entry(model_t *m) {
@@ -381,13 +535,22 @@ static void set_time(model_t *m, long long cycle) {
     m->has_wait = 0;
     beat_enter(m, &m->wait, entry);
   }
+  pads_until(m, m->now);
+  tb_resolve(m);
   if (m->inflight && m->busy_end >= 0 && m->now >= m->busy_end) m->inflight = 0;
 
-  /* CNT_BEATS_OUT counts a beat in the cycle it leaves */
-  while (m->rel_count > 0 && m->rel[m->rel_head] <= m->now) {
+  /* CNT_BEATS_OUT, CNT_LATE and ERR.LATE count a beat in the cycle it leaves */
+  while (m->rel_count > 0) {
+    long long v = m->rel[m->rel_head];
+    int late = v < 0;
+    if ((late ? -v - 1 : v) > m->now) break;
     m->rel_head++;
     m->rel_count--;
     m->cnt_out++;
+    if (late) {
+      m->cnt_late++;
+      m->err |= 1u << ERR_LATE;
+    }
   }
 }
 
@@ -445,6 +608,11 @@ static void model_reset(model_t *m) {
   m->st.next_rstart = 1;
   m->beat_head = m->beat_count = 0;
   m->out_head = m->out_count = 0;
+  ts_clear(m);
+  m->tb_base += m->tb_count;
+  m->tb_count = 0;
+  m->tb_resolved = m->tb_base;
+  m->busy_seq = -1;
   bnq_eng_reset(&m->eng);
   bnq_mon_reset(&m->mon, m->eng.base + m->eng.count);
   m->eng.bank_mem = (const uint32_t(*)[512])m->bank;
@@ -474,6 +642,8 @@ void bnq_model_free(void *h) {
   free(m->beats);
   free(m->outs);
   free(m->rel);
+  free(m->ts);
+  free(m->tb);
   free(m);
 }
 
@@ -489,17 +659,32 @@ static void dp_reset_begin(model_t *m, long long cycle) {
   m->dp_set = cycle;
   m->dp_fall = LLONG_MAX;
   m->has_wait = 0;
-  for (long i = m->beat_head; i < m->beat_count; i++)
-    if (m->beats[i].arrival + LATENCY >= cycle + 1) m->beats[i].lost = 1;
 
-  /* outputs already queued but due after the write never leave */
-  while (m->out_count > 0 && m->outs[m->out_head + m->out_count - 1].release >= cycle + 1) m->out_count--;
+  /* A beat that would leave after the write is lost. The pads of the reset come after the write, so
+     a beat still waiting for its closing slot is lost too. */
+  pads_until(m, cycle);
+  tb_resolve(m);
+  for (long s = m->tb_base; s < m->tb_base + m->tb_count; s++) {
+    tbeat_t *t = tb_at(m, s);
+    if (!t->known || t->leave >= cycle + 1) {
+      t->lost = 1;
+      t->known = 0;
+    }
+  }
+  m->tb_resolved = m->tb_base + m->tb_count;
+  for (long i = m->beat_head; i < m->beat_count; i++)
+    if (tb_at(m, m->beats[i].seq)->lost) m->beats[i].lost = 1;
+  while (m->out_count > 0 && tb_at(m, m->outs[m->out_head + m->out_count - 1].seq)->lost) m->out_count--;
   if (m->inflight && m->busy_end > cycle + 1) m->busy_end = -1;
+  ts_clear(m);
 
   bnq_eng_close_seg(e);
   advance(m);
-  mark_ready(m, 1);
-  while (m->rel_count > 0 && m->rel[m->rel_head + m->rel_count - 1] >= cycle + 1) m->rel_count--;
+  while (m->rel_count > 0) {
+    long long v = m->rel[m->rel_head + m->rel_count - 1];
+    if ((v < 0 ? -v - 1 : v) < cycle + 1) break;
+    m->rel_count--;
+  }
   m->beat_head = m->beat_count = 0;
   bnq_eng_reset(e);
   bnq_mon_dp_reset(&m->mon, cycle, e->base + e->count);
@@ -740,17 +925,20 @@ void bnq_model_beat(void *h, long long cycle, const svBitVecVal *tdata, int sof,
 int bnq_model_out(void *h, svBitVecVal *tdata, int *tuser, int *tlast, long long *release_cycle) {
   model_t *m = h;
   advance(m);
-  if (m->out_count == 0 || !m->outs[m->out_head].ready) return 0;
+  if (m->out_count == 0 || !tb_at(m, m->outs[m->out_head].seq)->known) return 0;
   out_t *o = &m->outs[m->out_head];
+  tbeat_t *t = tb_at(m, o->seq);
   memcpy(tdata, o->tdata, sizeof(o->tdata));
   *tuser = o->tuser;
   *tlast = o->tlast;
-  *release_cycle = o->release;
+  *release_cycle = t->leave;
+  m->out_late = t->late;
   m->out_head++;
   m->out_count--;
   return 1;
 }
 
+/* Ends the input as if the last beat had carried tlast and time ran on. */
 void bnq_model_flush(void *h) {
   model_t *m = h;
   if (m->has_wait) {
@@ -758,10 +946,21 @@ void bnq_model_flush(void *h) {
     m->has_wait = 0;
     beat_enter(m, &m->wait, entry);
   }
+  if (!m->pad_on && m->ts_count > 0 && !ts_at(m, ts_end(m) - 1)->pad) {
+    m->pad_on = 1;
+    m->pad_next = m->last_cut + 1;
+    m->pad_end = m->last_cut + PAD_CYCLES;
+  }
+  pads_until(m, m->pad_end);
   bnq_eng_close_seg(&m->eng);
   m->st.force_seg = 1;
   advance(m);
-  mark_ready(m, 1);
+}
+
+/* Whether the beat last given out by bnq_model_out is late. */
+int bnq_model_out_late(void *h) {
+  model_t *m = h;
+  return m->out_late;
 }
 
 int bnq_model_busy(void *h, long long cycle) {

@@ -27,6 +27,7 @@ int bnq_model_apb_read(void *h, long long cycle, int addr, int *data);
 void bnq_model_beat(void *h, long long cycle, const svBitVecVal *tdata, int sof, int last);
 int bnq_model_out(void *h, svBitVecVal *tdata, int *tuser, int *tlast, long long *release_cycle);
 void bnq_model_flush(void *h);
+int bnq_model_out_late(void *h);
 int bnq_model_busy(void *h, long long cycle);
 int bnq_model_read_mask(void *h);
 int bnq_model_mode_rate(void *h, long long cycle);
