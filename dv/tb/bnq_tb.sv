@@ -39,6 +39,7 @@ module bnq_tb;
     output longint release_cycle
   );
   import "DPI-C" function void bnq_model_flush(input chandle h);
+  import "DPI-C" function int bnq_model_out_late(input chandle h);
   import "DPI-C" function int bnq_model_busy(
     input chandle h,
     input longint cycle
@@ -182,6 +183,7 @@ module bnq_tb;
   int ref_last[$];
   longint ref_cycle[$];
   longint ref_ready[$];  // cycle in which the model gave the beat out
+  bit ref_late[$];
 
   // APB COMPLETION, handed from the monitor to the driver
   bit apb_done;
@@ -233,6 +235,7 @@ module bnq_tb;
       ref_last.push_back(last);
       ref_cycle.push_back(release_cycle);
       ref_ready.push_back(cycle);
+      ref_late.push_back(bnq_model_out_late(model) != 0);
     end
     while (dut_data.size() > 0 && ref_data.size() > 0) begin
       bit [159:0] got = dut_data.pop_front();
@@ -243,6 +246,7 @@ module bnq_tb;
       int want_user = ref_user.pop_front();
       int want_last = ref_last.pop_front();
       longint want_cycle = ref_cycle.pop_front();
+      bit want_late = ref_late.pop_front();
       void'(ref_ready.pop_front());
       compared++;
       if (!got_user[3]) corrected++;
@@ -257,27 +261,20 @@ module bnq_tb;
              want_user,
              want_last
              ));
-      if (got_cycle < want_cycle)
+      // every beat, late or not, leaves in the cycle of the readiness rule
+      if (want_late) late_seen++;
+      if (got_cycle != want_cycle)
         fail($sformatf(
-             "output beat %0d left in cycle %0d, before its release cycle %0d",
+             "output beat %0d left in cycle %0d, expected exactly %0d (%s)",
              compared - 1,
              got_cycle,
-             want_cycle
+             want_cycle,
+             want_late ? "late" : "at L"
              ));
-      else if (got_cycle > want_cycle) begin
-        late_seen++;
-        if (!allow_late)
-          fail($sformatf(
-               "output beat %0d left in cycle %0d, expected exactly %0d",
-               compared - 1,
-               got_cycle,
-               want_cycle
-               ));
-      end
+      if (want_late && !allow_late)
+        fail($sformatf("output beat %0d is late, and the test allows no late beat", compared - 1));
     end
-    if (ref_data.size() > 0 && cycle > (allow_late && ref_ready[0] > ref_cycle[0] ?
-        ref_ready[0] + 4000 : ref_cycle[0] + (allow_late ? 4000 : 0)) &&
-        missing_reported != compared) begin
+    if (ref_data.size() > 0 && cycle > ref_cycle[0] && missing_reported != compared) begin
       fail($sformatf("output beat %0d due in cycle %0d never left", compared, ref_cycle[0]));
       missing_reported = compared;
     end
@@ -297,6 +294,7 @@ module bnq_tb;
       void'(ref_last.pop_back());
       void'(ref_cycle.pop_back());
       void'(ref_ready.pop_back());
+      void'(ref_late.pop_back());
     end
   endtask
 
@@ -869,12 +867,11 @@ module bnq_tb;
     for (int p = 0; p < BNQ_SP_N; p++) addr.push_back(BNQ_REG_CNT_SAT + 4 * p);
     for (int i = 0; i < addr.size(); i++) apb_read(addr[i], -1, value);
 
-    // a late beat is known to the testbench only, not to the model
-    apb_read(BNQ_REG_ERR, allow_late ? ~(1 << BNQ_ERR_LATE) : -1, value);
+    apb_read(BNQ_REG_ERR, -1, value);
     if (value[BNQ_ERR_LATE] != (late_seen > 0))
       fail($sformatf("ERR.LATE is %0d after %0d late beats", value[BNQ_ERR_LATE], late_seen));
     // interrupt level against ERR under two enable masks
-    apb_read(BNQ_REG_ERR, allow_late ? ~(1 << BNQ_ERR_LATE) : -1, value);
+    apb_read(BNQ_REG_ERR, -1, value);
     for (int i = 0; i < 2; i++) begin
       int enables = i == 0 ? 32'h3FF : 32'h3FF & ~value;
       apb_write(BNQ_REG_IRQ_EN, enables);
@@ -890,7 +887,7 @@ module bnq_tb;
     apb_peek(BNQ_REG_CNT_BEATS_OUT, value);
     if (value != counted_out)
       fail($sformatf("CNT_BEATS_OUT is %0d, the testbench saw %0d beats out", value, counted_out));
-    apb_read(BNQ_REG_CNT_LATE, allow_late ? 0 : -1, value);
+    apb_read(BNQ_REG_CNT_LATE, -1, value);
     if (value != late_seen)
       fail($sformatf("CNT_LATE is %0d, the testbench saw %0d late beats", value, late_seen));
   endtask
