@@ -205,13 +205,102 @@ task automatic test_min_rate(input int mode);
   finish_test(512);
 endtask
 
-// Bursts of 32 beats at the mode rate with a gap between them that keeps
-// every 64 consecutive beats within 256 clocks (two gaps of 97 clocks and 61
-// of one), so the source keeps the minimum rate of mode 4 over every window
-// of 64 beats. Every beat must leave at L.
+// SOURCE BOUND ON THE LOOK-AHEAD
+// Arrival cycles of the accepted beats since the last rule_clear.
+longint rule_arrival[$];
+
+always @(negedge clk)
+  if (cycle > 0 && rst_n === 1'b1 && s_axis_tvalid && s_axis_tready) rule_arrival.push_back(cycle);
+
+task automatic rule_clear();
+  rule_arrival.delete();
+endtask
+
+// Late beats of one stream by the source rule of the interface specification
+// (Latency and release): beat b leaves at L when beat b+h arrives within B
+// cycles, or, near the honoured tlast of beat b+j, when that beat arrives
+// within B - (h-j) 4/S cycles. It is exact only for a stream of one segment
+// whose beats are at least 4/S cycles apart, as in the tests below.
+function automatic int rule_late(input int mode, input int window);
+  int steps = mode == BNQ_RATE_1 ? 4 : mode == BNQ_RATE_2 ? 2 : 1;
+  int ahead = window / 8 + 2;
+  int bound = 53 - mode;
+  int beats = rule_arrival.size();
+  int late = 0;
+  for (int b = 0; b < beats; b++) begin
+    int j = b + ahead < beats ? ahead : beats - 1 - b;
+    if (rule_arrival[b+j] - rule_arrival[b] > bound - (ahead - j) * steps) late++;
+  end
+  return late;
+endfunction
+
+// Idle cycles between beats inside a burst and before the first beat of
+// every burst after the first, so that the first beat of a burst arrives gap
+// cycles after the last beat of the one before.
+task automatic send_bursts(input int mode, input int bursts, input int gap);
+  int total = 32 * bursts;
+  stream_busy = 1'b1;
+  for (int b = 0; b < total; b++) begin
+    if (b > 0) idle(b % 32 == 0 ? gap - 1 : mode_gap(mode));
+    send_beat(b % 64 == 0, b == total - 1);
+  end
+  idle(0);
+  stream_busy = 1'b0;
+endtask
+
+// Checks one stream's late beats against the rule, the model and the design.
+task automatic expect_late(input string label, input int want, input int late_before);
+  int value;
+  int seen = late_seen - late_before;
+  apb_read(BNQ_REG_CNT_LATE, -1, value);
+  $display("%s: %0d beats, %0d late by the rule, %0d by the model, CNT_LATE %0d (model %0d)",
+           label, rule_arrival.size(), want, seen, value, apb_expected);
+  if (seen != want)
+    fail($sformatf("%s: the model gives %0d late beats, the source rule %0d", label, seen, want));
+  if (apb_expected != late_seen)
+    fail($sformatf("%s: the model counts %0d late beats and gave out %0d", label, apb_expected,
+                   late_seen));
+endtask
+
+// Bursts of 32 beats at the mode rate. The first stream keeps the largest gap
+// of the source bound and no beat may be late. The second has one more cycle
+// in every gap, which makes the h beats before each gap late.
+task automatic test_burst_bound(input int mode, input int window, input int bursts);
+  settings_t s = with_bps(default_settings(mode, 15), 2, window / 8 - 1);
+  int steps = mode == BNQ_RATE_1 ? 4 : mode == BNQ_RATE_2 ? 2 : 1;
+  int ahead = window / 8 + 2;
+  int gap = 53 - mode - (ahead - 1) * steps;
+  int want;
+  int late_before;
+  start_engine(s);
+
+  rule_clear();
+  send_bursts(mode, bursts, gap);
+  check_quiescent();
+  want = rule_late(mode, window);
+  if (want != 0) fail($sformatf("the source rule makes %0d beats late at the bound", want));
+  expect_late($sformatf("gap %0d", gap), want, 0);
+
+  allow_late = 1'b1;
+  late_before = late_seen;
+  rule_clear();
+  send_bursts(mode, bursts, gap + 1);
+  check_quiescent();
+  want = rule_late(mode, window);
+  if (want != ahead * (bursts - 1))
+    fail($sformatf("the source rule makes %0d beats late past the bound, expected %0d", want,
+                   ahead * (bursts - 1)));
+  expect_late($sformatf("gap %0d", gap + 1), want, late_before);
+  if (late_seen == 0) fail("no beat late one cycle past the source bound");
+  finish_test(64 * bursts);
+endtask
+
+// Bursts of 32 beats at the mode rate with 97 cycles between them. The h =
+// 10 beats before each gap are late, 80 of 256.
 task automatic test_min_rate_burst();
   settings_t s = with_bps(default_settings(BNQ_RATE_4, 15), 2, 7);
   int idle_max = apb_idle_max;
+  int want;
   apb_idle_max = 0;
   load_bank(1, make_shape0(9, 1, 4, 4, 4), small_shape1(0), 8, 64, 1'b0, 1'b0);
   apb_idle_max = idle_max;
@@ -222,11 +311,69 @@ task automatic test_min_rate_burst();
   gap_index = 1;
   frame_len = 64;
   allow_late = 1'b1;
+  rule_clear();
   stream_frames(4);
   check_quiescent();
-  $display("bursts at the minimum rate: %0d beats compared, %0d late", compared, late_seen);
-  if (late_seen != 0) fail($sformatf("%0d beats late from a source at the minimum rate", late_seen));
+  want = rule_late(BNQ_RATE_4, 64);
+  if (want != 80) fail($sformatf("the source rule makes %0d beats late, expected 80", want));
+  expect_late("bursts with 97 cycles between them", want, 0);
+  if (corrected == 0) fail("no output beat carried an MLP correction");
   finish_test(256);
+endtask
+
+// STREAM TAIL WITHOUT A DRAIN PAD
+// Late beats among the first tail_beats outputs after tail_from compared beats.
+int tail_from;
+int tail_beats;
+int tail_late_base;
+int tail_late;
+bit tail_watch;
+
+always @(negedge clk)
+  if (tail_watch && compared >= tail_from + tail_beats) begin
+    tail_late = late_seen - tail_late_base;
+    tail_watch = 1'b0;
+  end
+
+// A stream of 20 beats ends with tlast, and the next stream starts in the
+// cycle after it, so no pad is cut between them. The next stream pauses for
+// 100 cycles after its first beat, and the last beats of the first stream
+// wait for the windows of the new stream's first slots. The second pass has
+// one pad between the streams, and no beat of the first stream is late. The
+// first beats of the second stream wait for their own window in both passes.
+task automatic test_stream_tail();
+  settings_t s = with_bps(default_settings(BNQ_RATE_4, 15), 2, 7);
+  int value;
+  int tail[2];
+  start_engine(s);
+  allow_late = 1'b1;
+  for (int pass = 0; pass < 2; pass++) begin
+    int late_before = late_seen;
+    tail_from = compared;
+    tail_beats = 20;
+    tail_late_base = late_seen;
+    tail_watch = 1'b1;
+    stream_busy = 1'b1;
+    for (int b = 0; b < 20; b++) send_beat(b == 0, b == 19);
+    if (pass == 1) idle(1);
+    send_beat(1'b1, 1'b0);
+    idle(100);
+    for (int b = 1; b < 40; b++) send_beat(1'b0, b == 39);
+    idle(0);
+    stream_busy = 1'b0;
+    check_quiescent();
+    if (tail_watch) fail("the first stream's beats never left");
+    tail[pass] = tail_late;
+    apb_read(BNQ_REG_CNT_LATE, -1, value);
+    $display("%s: %0d late in the first stream, %0d in the second, CNT_LATE %0d (model %0d)",
+             pass == 0 ? "no pad" : "one pad", tail_late, late_seen - late_before - tail_late, value,
+             apb_expected);
+    if (apb_expected != late_seen)
+      fail($sformatf("the model counts %0d late beats and gave out %0d", apb_expected, late_seen));
+  end
+  if (tail[0] == 0) fail("no beat of the first stream late without a pad");
+  if (tail[1] != 0) fail($sformatf("%0d beats of the first stream late after a pad", tail[1]));
+  finish_test(118);
 endtask
 
 task automatic run_timing_test(output bit found);
@@ -237,6 +384,11 @@ task automatic run_timing_test(output bit found);
     "min_rate_m2": test_min_rate(BNQ_RATE_2);
     "min_rate_m1": test_min_rate(BNQ_RATE_1);
     "min_rate_burst": test_min_rate_burst();
+    "burst_bound_m4": test_burst_bound(BNQ_RATE_4, 64, 4);
+    "burst_bound_m2": test_burst_bound(BNQ_RATE_2, 64, 4);
+    "burst_bound_m1": test_burst_bound(BNQ_RATE_1, 64, 4);
+    "burst_bound_n32": test_burst_bound(BNQ_RATE_2, 32, 4);
+    "stream_tail": test_stream_tail();
     default: found = 0;
   endcase
 endtask
