@@ -17,7 +17,10 @@ ASAP7_MACRO_LIBS = $(foreach macro,$(ASAP7_MACROS),$(ASAP7_LIB_DIR)/$(macro).lib
 # $(call SIM_RUN,file list,C sources,top,seed,plusargs,random start modules)
 SIM_FLAGS ?=
 SIM_THREADS ?= --threads 1 --build-threads 1
-SIM_RUN = poppy sim --timescale 1ns/1ps $(SIM_THREADS) $(SIM_FLAGS) -f $(1) $(2) --top $(3) --seed $(4) \
+# With STOP_ON_FAIL=1 the first error ends the run, and a failed concurrent assertion is one. The
+# mutant runs set it, so that a killed row costs only the time to its first failure.
+SIM_STOP = $(if $(filter 1,$(STOP_ON_FAIL)),--stop-after-errors 1)
+SIM_RUN = poppy sim --timescale 1ns/1ps $(SIM_THREADS) $(SIM_STOP) $(SIM_FLAGS) -f $(1) $(2) --top $(3) --seed $(4) \
 	$(if $(strip $(6)),--two-state=random:$(4) $(addprefix --two-state-module ,$(6))) $(5)
 
 # Netlists run without the cells' timing paths and checks, with zero delay.
