@@ -12,6 +12,8 @@ WAIVERS := rtl/lint/waivers.vlt
 SDC := syn/bnq.sdc
 TEST_DIR := $(BUILD)/test
 TEST_TIMEOUT ?= 900
+# STOP_ON_FAIL=1 ends each simulator test at its first failed check (mutant runs only).
+STOP_ON_FAIL ?=
 
 include tools/tools.mk
 include dv/tests.mk
@@ -56,7 +58,7 @@ define sim_test
 	@rm -f $(TEST_DIR)/status/$(1)
 	@echo "run        $(1)"
 	@status=0; \
-	timeout $(TEST_TIMEOUT) $(call SIM_RUN,$(2),$(3),$(4),$(5),$(6),$(7)) \
+	timeout $(TEST_TIMEOUT) $(call SIM_RUN,$(2),$(3),$(4),$(5),$(6)$(if $(filter 1,$(STOP_ON_FAIL)), +STOP_ON_FAIL),$(7)) \
 		> $(TEST_DIR)/$(1)/sim.log 2> $(TEST_DIR)/$(1)/sim.err < /dev/null || status=$$?; \
 	last=$$(grep -v '^[[:space:]]*$$' $(TEST_DIR)/$(1)/sim.log | tail -n 1); \
 	if [ $$status -eq 0 ] && [ "$$last" = "TEST PASSED" ]; then \

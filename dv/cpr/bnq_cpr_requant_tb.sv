@@ -32,6 +32,7 @@ module bnq_cpr_requant_tb;
   int clips;
   int at_min;
   int at_max;
+  bit stop_on_fail = $test$plusargs("STOP_ON_FAIL");
 
   // REFERENCE
   // rnd(x, 11) and sat12 as in the arithmetic conventions of the interface specification.
@@ -60,6 +61,7 @@ module bnq_cpr_requant_tb;
       if (errors <= MaxReports)
         $error("sum %0d: value %0d clip %b, expected %0d clip %b", sum, got, requant_clip, want,
                want_clip);
+      if (stop_on_fail) $fatal(1, "stopped at the first failed check");
     end
   endtask
 
@@ -83,6 +85,7 @@ module bnq_cpr_requant_tb;
     if (at_min == 0 || at_max == 0 || clips == 0) begin
       errors++;
       $error("the sweep missed a saturation edge");
+      if (stop_on_fail) $fatal(1, "stopped at the first failed check");
     end
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);

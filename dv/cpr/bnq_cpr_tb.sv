@@ -140,9 +140,12 @@ module bnq_cpr_tb;
     end
   endtask
 
+  bit stop_on_fail = $test$plusargs("STOP_ON_FAIL");
+
   task automatic report_error(input string what);
     errors++;
     if (errors <= 20) $error("cycle %0d: %s", cycle, what);
+    if (stop_on_fail) $fatal(1, "stopped at the first failed check");
   endtask
 
   always @(posedge clk) begin

@@ -37,9 +37,12 @@ module bnq_drain_tb;
   int long_requests;
   int repeated;
 
+  bit stop_on_fail = $test$plusargs("STOP_ON_FAIL");
+
   task automatic report(input string what);
     errors++;
     if (errors <= MaxReports) $error("cycle %0d: %s", cycle, what);
+    if (stop_on_fail) $fatal(1, "stopped at the first failed check");
   endtask
 
   // REFERENCE

@@ -218,9 +218,12 @@ module bnq_inout_tb;
   int ref_epoch;
   logic [BNQ_CFG_W-1:0] cfg_of[2];
 
+  bit stop_on_fail = $test$plusargs("STOP_ON_FAIL");
+
   task automatic fail(input string text);
     errors++;
     if (errors < 20) $error("cycle %0d: %s", cycle, text);
+    if (stop_on_fail) $fatal(1, "stopped at the first failed check");
   endtask
 
   // Stream state over the beats that survive, from the first one on.

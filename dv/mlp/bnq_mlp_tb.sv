@@ -131,10 +131,13 @@ module bnq_mlp_tb;
     forever #1 clk = ~clk;
   end
 
+  bit stop_on_fail = $test$plusargs("STOP_ON_FAIL");
+
   task automatic fail(input string message);
     errors++;
     if (reports < MaxReports) $error("cycle %0d: %s", cycle, message);
     reports++;
+    if (stop_on_fail) $fatal(1, "stopped at the first failed check");
   endtask
 
   // BANKS AND NETWORKS

@@ -23,6 +23,7 @@ module bnq_ram_1r1w_check #(
   logic [    WIDTH-1:0] expected;
   logic                 valid;
   int                   collisions;
+  bit                   stop_on_fail = $test$plusargs("STOP_ON_FAIL");
 
   bnq_ram_1r1w #(
       .DEPTH(DEPTH),
@@ -58,6 +59,7 @@ module bnq_ram_1r1w_check #(
         if (errors <= 10) begin
           $error("bnq_ram_1r1w %0dx%0d: rdata %h, expected %h", DEPTH, WIDTH, rdata, expected);
         end
+        if (stop_on_fail) $fatal(1, "stopped at the first failed check");
       end
     end
 
@@ -112,6 +114,7 @@ module bnq_ram_1r1w_check #(
     if (collisions == 0) begin
       errors++;
       $error("bnq_ram_1r1w %0dx%0d: no read met a write on one address", DEPTH, WIDTH);
+      if (stop_on_fail) $fatal(1, "stopped at the first failed check");
     end
     done = 1'b1;
   end

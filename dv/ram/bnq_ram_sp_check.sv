@@ -21,6 +21,7 @@ module bnq_ram_sp_check #(
   logic [    WIDTH-1:0] ref_mem  [int];
   logic [    WIDTH-1:0] expected;
   logic                 valid;
+  bit                   stop_on_fail = $test$plusargs("STOP_ON_FAIL");
 
   bnq_ram_sp #(
       .DEPTH(DEPTH),
@@ -54,6 +55,7 @@ module bnq_ram_sp_check #(
         if (errors <= 10) begin
           $error("bnq_ram_sp %0dx%0d: rdata %h, expected %h", DEPTH, WIDTH, rdata, expected);
         end
+        if (stop_on_fail) $fatal(1, "stopped at the first failed check");
       end
     end
 

@@ -14,6 +14,7 @@ module bnq_ram_tb;
 
   int reset_checks;
   int reset_errors;
+  bit stop_on_fail = $test$plusargs("STOP_ON_FAIL");
 
   initial begin
     clk = 1'b0;
@@ -145,6 +146,7 @@ module bnq_ram_tb;
     if (rst_sync_n !== expected) begin
       reset_errors++;
       $error("bnq_rst_sync: %s, rst_sync_n is %b", what, rst_sync_n);
+      if (stop_on_fail) $fatal(1, "stopped at the first failed check");
     end
   endtask
 
@@ -194,6 +196,7 @@ module bnq_ram_tb;
       if (checks[shape] == 0) begin
         starved = 1'b1;
         $error("bnq_ram_tb: shape %0d ran no check", shape);
+        if (stop_on_fail) $fatal(1, "stopped at the first failed check");
       end
     end
     $display("bnq_ram_tb: %0d checks, %0d errors", total_checks, total_errors);

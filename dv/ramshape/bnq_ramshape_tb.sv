@@ -10,6 +10,7 @@ module bnq_ramshape_tb;
   logic [Shapes-1:0] done;
   int checks[Shapes];
   int errors[Shapes];
+  bit stop_on_fail = $test$plusargs("STOP_ON_FAIL");
 
   initial begin
     clk = 1'b0;
@@ -67,6 +68,7 @@ module bnq_ramshape_tb;
       if (checks[shape] == 0) begin
         starved = 1'b1;
         $error("bnq_ramshape_tb: shape %0d ran no check", shape);
+        if (stop_on_fail) $fatal(1, "stopped at the first failed check");
       end
     end
     $display("bnq_ramshape_tb: %0d checks, %0d errors", total_checks, total_errors);

@@ -98,10 +98,13 @@ module bnq_sing_tb;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  bit stop_on_fail = $test$plusargs("STOP_ON_FAIL");
+
   task automatic fail(input string message);
     errors++;
     if (reports < MaxReports) $error("cycle %0d: %s", cycle, message);
     reports++;
+    if (stop_on_fail) $fatal(1, "stopped at the first failed check");
   endtask
 
   function automatic logic [BNQ_TAPS_W-1:0] pack_taps(input int taps[TapValues]);

@@ -295,10 +295,13 @@ module bnq_tc_tb;
     #0.1;
   endtask
 
+  bit stop_on_fail = $test$plusargs("STOP_ON_FAIL");
+
   task automatic fail(input string message);
     errors++;
     if (reports < MaxReports) $display("ERROR cycle %0d: %s", cycle, message);
     reports++;
+    if (stop_on_fail) $fatal(1, "stopped at the first failed check");
   endtask
 
   // OUTPUT SCOREBOARD

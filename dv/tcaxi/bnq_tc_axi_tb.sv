@@ -154,9 +154,12 @@ module bnq_tc_axi_tb;
   );
 
   // CHECKING
+  bit stop_on_fail = $test$plusargs("STOP_ON_FAIL");
+
   function automatic void fail(string what);
     errors++;
     $error("bnq_tc_axi_tb: %s", what);
+    if (stop_on_fail) $fatal(1, "stopped at the first failed check");
   endfunction
 
   function automatic void check(logic ok, string what);

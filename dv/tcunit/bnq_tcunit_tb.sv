@@ -21,9 +21,12 @@ module bnq_tcunit_tb;
 
   always @(posedge clk) cyc <= cyc + 1;
 
+  bit stop_on_fail = $test$plusargs("STOP_ON_FAIL");
+
   task automatic fail(input string text);
     errors++;
     if (errors < 30) $error("cycle %0d: %s", cyc, text);
+    if (stop_on_fail) $fatal(1, "stopped at the first failed check");
   endtask
 
   // DUT SIGNALS
