@@ -75,6 +75,9 @@ PY
   elif grep -q "^$test: exit 124," "$copy/run.log"; then
     # A wall-clock time-out is no kill. The testbench's own cycle watchdog fails the run normally.
     echo "$id timeout $test $(($(date +%s) - start)) s"
+  elif grep -qE "^$test: exit (129|1[3-9][0-9]|2[0-9][0-9])," "$copy/run.log"; then
+    # A run ended by a signal, such as the kernel's out-of-memory kill, is no kill either.
+    echo "$id crashed $test $(($(date +%s) - start)) s"
   elif [ ! -s "$copy/build/test/$test/sim.log" ]; then
     # Nothing simulated, so the testbench did not build on this copy.
     echo "$id unbuilt"
@@ -105,6 +108,7 @@ waived=$(grep -c ' waived ' <<<"$results")
 survived=$(grep -c ' survived ' <<<"$results")
 other=$(grep -Ec ' (gone|unbuilt)$' <<<"$results")
 timeout=$(grep -c ' timeout ' <<<"$results")
-echo "$killed killed, $survived survived, $waived waived, $timeout timed out, $other gone or not built, $elapsed s"
+crashed=$(grep -c ' crashed ' <<<"$results")
+echo "$killed killed, $survived survived, $waived waived, $timeout timed out, $crashed crashed, $other gone or not built, $elapsed s"
 # A row whose line is gone or that does not build leaves the table; it is reported, not run.
-[ -n "$ids" ] && [ "$killed" -gt 0 ] && [ "$survived" -eq 0 ] && [ "$timeout" -eq 0 ]
+[ -n "$ids" ] && [ "$killed" -gt 0 ] && [ "$survived" -eq 0 ] && [ "$timeout" -eq 0 ] && [ "$crashed" -eq 0 ]
