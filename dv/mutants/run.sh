@@ -30,7 +30,9 @@ mirror() {
       name=${entry##*/}
       if [ "$name" = "$part" ]; then continue; fi
       if [ "$folder" = . ] && [ "$name" = build ]; then continue; fi
-      ln -s "$root/${entry#./}" "$copy/${entry#./}"
+      # With -n an existing link to a folder is not followed, so a second run of one row cannot
+      # place a link inside the tree.
+      ln -sn "$root/${entry#./}" "$copy/${entry#./}"
     done
     folder=$folder/$part
     if [ "$folder" = "./$file" ]; then
