@@ -17,6 +17,7 @@ module bnq_csr (
     csr_shape1,
     csr_taps,
     csr_enable,
+    csr_input_open_next,
     csr_dp_rst_n,
     drain_hold,
     csr_epoch,
@@ -76,6 +77,7 @@ module bnq_csr (
   output wire [BNQ_SHP_W-1:0] csr_shape1;
   output wire [BNQ_TAPS_W-1:0] csr_taps;
   output wire csr_enable;
+  output wire csr_input_open_next;  // ENABLE set and DP_RESET clear in the next cycle
   output wire csr_dp_rst_n;
   input wire drain_hold;
   output wire csr_epoch;
@@ -187,6 +189,7 @@ module bnq_csr (
       .csr_ctrl_enable_q     (csr_enable),
       .csr_ctrl_dp_reset_q   (csr_ctrl_dp_reset_q),
       .csr_ctrl_dp_reset_next(csr_ctrl_dp_reset_next),
+      .csr_input_open_next   (csr_input_open_next),
       .csr_dp_rst_n_q        (csr_dp_rst_n),
       .csr_cnt_clear_q       (csr_cnt_clear),
       .csr_snap_q            (csr_snap),

@@ -18,6 +18,7 @@ module bnq_csr_regs (
     csr_ctrl_enable_q,
     csr_ctrl_dp_reset_q,
     csr_ctrl_dp_reset_next,
+    csr_input_open_next,
     csr_dp_rst_n_q,
     csr_cnt_clear_q,
     csr_snap_q,
@@ -72,6 +73,7 @@ module bnq_csr_regs (
   output reg csr_ctrl_enable_q;
   output reg csr_ctrl_dp_reset_q;
   output wire csr_ctrl_dp_reset_next;
+  output wire csr_input_open_next;  // ENABLE set and DP_RESET clear in the next cycle
   output reg csr_dp_rst_n_q;
   output reg csr_cnt_clear_q;
   output reg csr_snap_q;
@@ -273,6 +275,8 @@ module bnq_csr_regs (
 
   // CONTROL
   assign csr_ctrl_dp_reset_next = csr_ctrl_we ? pwdata[BNQ_CTRL_DP_RESET] : csr_ctrl_dp_reset_q;
+  assign csr_input_open_next = (csr_ctrl_we ? pwdata[BNQ_CTRL_ENABLE] : csr_ctrl_enable_q) &&
+      !csr_ctrl_dp_reset_next;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

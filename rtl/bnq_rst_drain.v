@@ -3,8 +3,10 @@ module bnq_rst_drain (
     clk,
     rst_n,
     csr_dp_rst_n,
+    csr_input_open_next,
     drain_hold,
-    drain_dp_rst_n
+    drain_dp_rst_n,
+    drain_ready
 );
 
   `include "bnq_defs.vh"
@@ -21,8 +23,10 @@ module bnq_rst_drain (
   input wire clk;
   input wire rst_n;
   input wire csr_dp_rst_n;  // low while CTRL.DP_RESET is in effect
+  input wire csr_input_open_next;  // ENABLE set and DP_RESET clear in the next cycle
   output wire drain_hold;  // no input taken and no output beat released
   output wire drain_dp_rst_n;
+  output wire drain_ready;  // s_axis_tready of the engine
 
   // SEQUENCE
   // The datapath keeps running from the write that sets DP_RESET until every slot taken before it has
@@ -33,6 +37,7 @@ module bnq_rst_drain (
   reg drain_dp_rst_n_q;
   reg drain_armed_q;  // the request was off in the last cycle, so a new one drains first
   reg drain_reset_seen_q;  // the reset already held in the last cycle
+  reg drain_ready_q;
   reg [STATE_W-1:0] drain_state_next;
 
   // A set that comes while an earlier one is still draining or resetting restarts the count, so the
@@ -63,11 +68,13 @@ module bnq_rst_drain (
       drain_dp_rst_n_q   <= 1'b0;
       drain_armed_q      <= 1'b0;
       drain_reset_seen_q <= 1'b0;
+      drain_ready_q      <= 1'b0;
     end else begin
       drain_armed_q      <= csr_dp_rst_n;
       drain_state_q      <= drain_state_next;
       drain_reset_seen_q <= drain_state_q == STATE_RESET;
       drain_dp_rst_n_q   <= drain_state_next != STATE_RESET;
+      drain_ready_q      <= (drain_state_next == STATE_IDLE) && csr_input_open_next;
       if (drain_set) begin
         drain_age_q <= {{(AGE_W - 1) {1'b0}}, 1'b1};
       end else if (!drain_aged) begin
@@ -78,5 +85,11 @@ module bnq_rst_drain (
 
   assign drain_hold = !csr_dp_rst_n || (drain_state_q != STATE_IDLE);
   assign drain_dp_rst_n = drain_dp_rst_n_q;
+
+  // INPUT READY
+  // Ready is a flop on rst_n that takes the next values of ENABLE, DP_RESET and the drain state. It is
+  // high in exactly the cycles where ENABLE and drain_dp_rst_n are high and drain_hold is low, so the
+  // input never takes a beat while bnq_in is in reset.
+  assign drain_ready = drain_ready_q;
 
 endmodule

@@ -34,6 +34,7 @@ module bnq_top (
   wire dp_rst_n;
   wire drain_hold;
   wire drain_dp_rst_n;
+  wire drain_ready;
 
   // SETTINGS
   wire [BNQ_CFG_W-1:0] csr_cfg0;
@@ -41,7 +42,7 @@ module bnq_top (
   wire [BNQ_SHP_W-1:0] csr_shape0;
   wire [BNQ_SHP_W-1:0] csr_shape1;
   wire [BNQ_TAPS_W-1:0] csr_taps;
-  wire csr_enable;
+  wire csr_input_open_next;
   wire csr_epoch;
   wire csr_land_ok;
   wire csr_cnt_clear;
@@ -156,61 +157,64 @@ module bnq_top (
   );
 
   bnq_csr u_csr (
-      .clk           (clk),
-      .rst_n         (rst_sync_n),
-      .psel          (psel),
-      .penable       (penable),
-      .pwrite        (pwrite),
-      .paddr         (paddr),
-      .pwdata        (pwdata),
-      .prdata        (prdata),
-      .pready        (pready),
-      .pslverr       (pslverr),
-      .irq           (irq),
-      .csr_cfg0      (csr_cfg0),
-      .csr_cfg1      (csr_cfg1),
-      .csr_shape0    (csr_shape0),
-      .csr_shape1    (csr_shape1),
-      .csr_taps      (csr_taps),
-      .csr_enable    (csr_enable),
-      .csr_dp_rst_n  (dp_rst_n),
-      .drain_hold    (drain_hold),
-      .csr_epoch     (csr_epoch),
-      .csr_land_ok   (csr_land_ok),
-      .csr_cnt_clear (csr_cnt_clear),
-      .csr_snap      (csr_snap),
-      .csr_wm_req    (csr_wm_req),
-      .csr_wm_write  (csr_wm_write),
-      .csr_wm_addr   (csr_wm_addr),
-      .csr_wm_wdata  (csr_wm_wdata),
-      .wm_ack        (wm_ack),
-      .wm_rdata      (wm_rdata),
-      .csr_mon_addr  (csr_mon_addr),
-      .csr_mon_write (csr_mon_write),
-      .csr_mon_wdata (csr_mon_wdata),
-      .csr_tap_word  (csr_tap_word),
-      .mon_rdata     (mon_rdata),
-      .mon_tap_rdata (mon_tap_rdata),
-      .in_land       (in_land),
-      .in_fresh      (in_fresh),
-      .in_overrun    (in_overrun),
-      .in_short      (in_short),
-      .out_late      (out_late),
-      .out_epoch_done(out_epoch_done),
-      .mon_slip_evt  (mon_slip_evt),
-      .adapt_sing    (adapt_sing),
-      .adapt_dd      (adapt_dd),
-      .mon_sat_evt   (mon_sat_evt),
-      .mlp_loaded    (mlp_loaded),
-      .mlp_bank      (mlp_bank)
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .psel               (psel),
+      .penable            (penable),
+      .pwrite             (pwrite),
+      .paddr              (paddr),
+      .pwdata             (pwdata),
+      .prdata             (prdata),
+      .pready             (pready),
+      .pslverr            (pslverr),
+      .irq                (irq),
+      .csr_cfg0           (csr_cfg0),
+      .csr_cfg1           (csr_cfg1),
+      .csr_shape0         (csr_shape0),
+      .csr_shape1         (csr_shape1),
+      .csr_taps           (csr_taps),
+      .csr_enable         (),
+      .csr_input_open_next(csr_input_open_next),
+      .csr_dp_rst_n       (dp_rst_n),
+      .drain_hold         (drain_hold),
+      .csr_epoch          (csr_epoch),
+      .csr_land_ok        (csr_land_ok),
+      .csr_cnt_clear      (csr_cnt_clear),
+      .csr_snap           (csr_snap),
+      .csr_wm_req         (csr_wm_req),
+      .csr_wm_write       (csr_wm_write),
+      .csr_wm_addr        (csr_wm_addr),
+      .csr_wm_wdata       (csr_wm_wdata),
+      .wm_ack             (wm_ack),
+      .wm_rdata           (wm_rdata),
+      .csr_mon_addr       (csr_mon_addr),
+      .csr_mon_write      (csr_mon_write),
+      .csr_mon_wdata      (csr_mon_wdata),
+      .csr_tap_word       (csr_tap_word),
+      .mon_rdata          (mon_rdata),
+      .mon_tap_rdata      (mon_tap_rdata),
+      .in_land            (in_land),
+      .in_fresh           (in_fresh),
+      .in_overrun         (in_overrun),
+      .in_short           (in_short),
+      .out_late           (out_late),
+      .out_epoch_done     (out_epoch_done),
+      .mon_slip_evt       (mon_slip_evt),
+      .adapt_sing         (adapt_sing),
+      .adapt_dd           (adapt_dd),
+      .mon_sat_evt        (mon_sat_evt),
+      .mlp_loaded         (mlp_loaded),
+      .mlp_bank           (mlp_bank)
   );
 
   bnq_rst_drain u_rst_drain (
-      .clk           (clk),
-      .rst_n         (rst_sync_n),
-      .csr_dp_rst_n  (dp_rst_n),
-      .drain_hold    (drain_hold),
-      .drain_dp_rst_n(drain_dp_rst_n)
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .csr_dp_rst_n       (dp_rst_n),
+      .csr_input_open_next(csr_input_open_next),
+      .drain_hold         (drain_hold),
+      .drain_dp_rst_n     (drain_dp_rst_n),
+      .drain_ready        (drain_ready)
   );
 
   bnq_in u_in (
@@ -223,7 +227,7 @@ module bnq_top (
       .s_axis_tlast  (s_axis_tlast),
       .csr_cfg0      (csr_cfg0),
       .csr_cfg1      (csr_cfg1),
-      .csr_enable    (csr_enable),
+      .csr_enable    (drain_ready),
       .csr_epoch     (csr_epoch),
       .csr_land_ok   (csr_land_ok),
       .drain_hold    (drain_hold),

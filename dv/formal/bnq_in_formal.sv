@@ -2,6 +2,7 @@ module bnq_in_formal (
     input logic         clk,
     input logic         rst_n,
     input logic         s_axis_tuser,
+    input logic         csr_enable,
     input logic [180:0] csr_cfg0,
     input logic [180:0] csr_cfg1,
     input logic         csr_epoch,
@@ -35,7 +36,9 @@ module bnq_in_formal (
   // The arrival stamp is the arrival count, so a stamp names its beat. Both
   // settings sets hold still, and the epoch flips only at a landing. The
   // datapath reset comes from its drain: rst_n falls only while drain_hold is
-  // high, and drain_hold falls only in the cycle in which rst_n rises.
+  // high, and drain_hold falls only in the cycle in which rst_n rises. The
+  // input is open only out of reset and out of the hold, as the ready flop of
+  // the drain unit guarantees.
   logic [3:0] next_id_q;
   logic epoch_q = 1'b0;
   logic hold_q;
@@ -59,6 +62,7 @@ module bnq_in_formal (
   always_comb begin
     if (!live_q) assume (!rst_n);
     assume (rst_n || drain_hold);
+    assume (!csr_enable || (rst_n && !drain_hold));
     if (live_q && hold_q && !drain_hold) assume (rst_n && !rst_q);
     if (live_q) begin
       assume (out_time == {12'd0, next_id_q});

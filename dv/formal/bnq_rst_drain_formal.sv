@@ -2,8 +2,10 @@ module bnq_rst_drain_formal (
     input logic clk,
     input logic rst_n,
     input logic csr_dp_rst_n,
+    input logic csr_input_open_next,
     input logic drain_hold,
     input logic drain_dp_rst_n,
+    input logic drain_ready,
     input logic [1:0] drain_state_q,
     input logic [8:0] drain_age_q,
     input logic       drain_reset_seen_q
@@ -21,9 +23,19 @@ module bnq_rst_drain_formal (
     first_q <= !live_q;
   end
 
+  // csr_input_open_next is high only when DP_RESET is clear after the write, so csr_dp_rst_n is high
+  // in the cycle after it.
+  logic open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) open_q <= 1'b0;
+    else open_q <= csr_input_open_next;
+  end
+
   always_comb begin
     assume (rst_n == live_q);
     if (first_q) assume (!csr_dp_rst_n);
+    if (open_q) assume (csr_dp_rst_n);
   end
 
   // DRAIN AFTER A REQUEST
@@ -92,6 +104,10 @@ module bnq_rst_drain_formal (
       assert (drain_dp_rst_n || drain_hold);
       if (hold_q && !drain_hold) assert (drain_dp_rst_n && !dp_q);
       if (!csr_dp_rst_n) assert (drain_hold);
+      // The ready flop is high in exactly the cycles where ENABLE and the datapath reset let the input
+      // take a beat, so it never opens the input of a unit in reset.
+      assert (drain_ready == (open_q && drain_dp_rst_n && !drain_hold));
+      if (drain_ready) assert (drain_dp_rst_n && !drain_hold);
 `endif
     end
   end
@@ -104,6 +120,7 @@ module bnq_rst_drain_formal (
     if (live_q) begin
       cover (in_request && cycle == 9'd8 && csr_dp_rst_n);
       cover (in_request && cycle == 9'd8 && !csr_dp_rst_n);
+      cover (drain_ready);
     end
   end
 `endif

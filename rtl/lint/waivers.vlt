@@ -13,6 +13,9 @@ lint_off -rule UNUSEDPARAM -file "*rtl/include/bnq_regs.vh"
 lint_off -rule UNUSEDPARAM -file "*" -match "*not used: 'BNQ_*'"
 
 // REGISTER FILE
+// CTRL.ENABLE reaches the input through csr_input_open_next and the ready flop of the drain unit, so
+// the register file's own ENABLE output has no load in the engine.
+lint_off -rule PINCONNECTEMPTY -file "*rtl/bnq_top.v" -match "*'csr_enable'*"
 // Bits 1:0 of the APB byte address are ignored by the register map.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bnq_csr_apb.v" -match "*'paddr'[1:0]*"
 // The packing functions take whole register words and place only their fields.
@@ -83,9 +86,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/bnq_tc_ctrl.v" -match "*'tc_reg_addr'[2:
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bnq_tc_ctrl.v" -match "*'tc_reg_wstrb'[7:6,3:2]*"
 // Bits 1:0 of TC_SKIP are ignored, so a window is a whole number of beats.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bnq_tc_cap.v" -match "*'tc_skip'[1:0]*"
-// The run control samples the engine's TREADY, which carries the datapath reset, to abort a run.
-// That reset comes from a register in the same clock domain, so it is safe to use as data.
-lint_off -rule SYNCASYNCNET -file "*" -match "*u_engine.dp_rst_n*"
 
 // TEST-CHIP AXI SLAVE
 // The burst length marks the last write beat, and wlast is checked by the bound checker.
