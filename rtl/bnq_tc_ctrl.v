@@ -45,15 +45,15 @@ module bnq_tc_ctrl (
   localparam SHIFT_W = 4;
   localparam ROT_W = 2;
   localparam REG_W = 32;
-  localparam DRAIN_W = 3;
+  localparam DRAIN_W = 4;
 
   localparam [LEN_W-1:0] LEN_MIN = BNQ_TC_LEN_MIN;
   localparam [LEN_W-1:0] LEN_MAX = BNQ_TC_WORDS;
   localparam [SHIFT_W-1:0] SHIFT_MIN = 4'd1;
   localparam [SHIFT_W-1:0] SHIFT_MAX = 4'd8;
   localparam [BNQ_FMT_W-1:0] FMT_NONE = 2'd3;
-  // Beats taken before the end need this many cycles to be stored and counted.
-  localparam [DRAIN_W-1:0] DRAIN_CYCLES = 3'd7;
+  // Beats taken up to the cycle of the cause need this many cycles to be stored and counted.
+  localparam [DRAIN_W-1:0] DRAIN_CYCLES = 4'd8;
 
   // RUN STATES
   localparam [1:0] STATE_IDLE = 2'd0;
@@ -82,7 +82,7 @@ module bnq_tc_ctrl (
 
   // RUN CONTROL
   output reg tc_run_start;
-  output wire tc_run_abort;
+  output reg tc_run_abort;  // the cycle after the cause
   output reg [LEN_W-1:0] tc_len;
   output reg [LOOPS_W-1:0] tc_loops;
   output reg [BNQ_RATE_W-1:0] tc_rate;  // the run's rate, tc_mode_rate at the accepted start
@@ -162,14 +162,14 @@ module bnq_tc_ctrl (
   wire tc_refuse = tc_start_write && tc_start_bad;
 
   // ABORT
-  // The abort is decoded in the cycle of its cause, so playback presents no beat from this cycle
-  // on and capture takes none. A commit that changes the rate shows here in the cycle after the
-  // beat that lands it.
+  // The run machine decides on the cause in its own cycle, and playback and capture act on the
+  // registered abort one cycle later, which keeps the engine's tready and mode_rate out of its
+  // tvalid within a cycle. A commit that changes the rate shows here in the cycle after the beat
+  // that lands it.
   wire tc_abort_write = tc_ctrl_written && !tc_run_bit;
   wire tc_live = (tc_state_q == STATE_WAIT) || (tc_state_q == STATE_RUN);
   wire tc_rate_moved = tc_mode_rate != tc_rate;
-
-  assign tc_run_abort = tc_live && (tc_abort_write || !tc_engine_tready || tc_rate_moved);
+  wire tc_abort_cause = tc_live && (tc_abort_write || !tc_engine_tready || tc_rate_moved);
 
   // SETTINGS REGISTERS
   always @(posedge clk or negedge rst_n) begin
@@ -208,6 +208,7 @@ module bnq_tc_ctrl (
       tc_state_q       <= STATE_IDLE;
       tc_drain_q       <= {DRAIN_W{1'b0}};
       tc_run_start     <= 1'b0;
+      tc_run_abort     <= 1'b0;
       tc_done_q        <= 1'b0;
       tc_aborted_q     <= 1'b0;
       tc_refused_q     <= 1'b0;
@@ -215,6 +216,7 @@ module bnq_tc_ctrl (
       tc_rate_change_q <= 1'b0;
     end else begin
       tc_run_start <= 1'b0;
+      tc_run_abort <= tc_abort_cause;
       if (tc_refuse) begin
         tc_refused_q <= 1'b1;
       end
@@ -229,20 +231,18 @@ module bnq_tc_ctrl (
           end
         end
         STATE_WAIT: begin
-          if (tc_run_abort) begin
-            tc_state_q      <= STATE_DRAIN;
-            tc_drain_q      <= DRAIN_CYCLES;
-            tc_rate_abort_q <= tc_rate_moved;
+          if (tc_abort_cause) begin
+            tc_state_q <= STATE_DRAIN;
+            tc_drain_q <= DRAIN_CYCLES;
           end else if (tc_play_idle && (tc_capt_idle || !tc_capt_busy)) begin
             tc_state_q   <= STATE_RUN;
             tc_run_start <= 1'b1;
           end
         end
         STATE_RUN: begin
-          if (tc_run_abort) begin
-            tc_state_q      <= STATE_DRAIN;
-            tc_drain_q      <= DRAIN_CYCLES;
-            tc_rate_abort_q <= tc_rate_moved;
+          if (tc_abort_cause) begin
+            tc_state_q <= STATE_DRAIN;
+            tc_drain_q <= DRAIN_CYCLES;
           end else if (tc_cap_done) begin
             tc_state_q <= STATE_IDLE;
             tc_done_q  <= 1'b1;
@@ -250,6 +250,9 @@ module bnq_tc_ctrl (
         end
         default: begin
           tc_drain_q <= tc_drain_q - 1'b1;
+          if (tc_run_abort) begin
+            tc_rate_abort_q <= tc_rate_moved;
+          end
           if (tc_drain_q == {{(DRAIN_W - 1) {1'b0}}, 1'b1}) begin
             tc_state_q       <= STATE_IDLE;
             tc_aborted_q     <= 1'b1;

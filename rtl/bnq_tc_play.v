@@ -163,8 +163,7 @@ module bnq_tc_play (
 
   // BEAT FLAGS
   // The abort takes the registered beat back in its own cycle, so no beat reaches the engine in
-  // the cycle of an abort. This gate is a path from mode_rate and tready of the engine to its
-  // tvalid; neither depends on tvalid.
+  // the cycle of an abort.
   reg tc_beat_s1;
   reg tc_play_tvalid_q;
   reg tc_sof_s1;

@@ -69,18 +69,29 @@ module bnq_tc_ctrl_chk (
               $past(tc_mode_rate));
 
   // ABORT CAUSES
-  // A live run is aborted in the first cycle in which mode_rate differs from its rate, and an
-  // abort always has one of the three causes.
+  // The abort is a one-cycle pulse in the cycle after its cause. A live run is aborted after the
+  // first cycle in which mode_rate differs from its rate, a write with RUN clear or a low tready,
+  // and an abort always has one of the three causes in the cycle before.
   a_rate_abort :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tc_live && tc_mode_rate != tc_rate |-> tc_run_abort)
+      tc_live && tc_mode_rate != tc_rate |=> tc_run_abort)
   else $error("bnq_tc_ctrl: mode_rate %0d differs from the run rate %0d without an abort",
-              tc_mode_rate, tc_rate);
+              $past(tc_mode_rate), $past(tc_rate));
+
+  a_write_or_ready_abort :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tc_live && (tc_abort_write || !tc_engine_tready) |=> tc_run_abort)
+  else $error("bnq_tc_ctrl: a write with RUN clear or a low tready without an abort");
 
   a_abort_cause :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tc_run_abort |-> tc_abort_write || !tc_engine_tready || tc_mode_rate != tc_rate)
-  else $error("bnq_tc_ctrl: abort without a cause");
+      tc_run_abort |-> $past(rst_n) &&
+      $past(tc_live && (tc_abort_write || !tc_engine_tready || tc_mode_rate != tc_rate)))
+  else $error("bnq_tc_ctrl: abort without a cause in the cycle before");
+
+  a_abort_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) tc_run_abort |-> !tc_live ##1 !tc_run_abort)
+  else $error("bnq_tc_ctrl: abort longer than one cycle or in a live state");
 
   // ABORT TIMING AND STATUS
   // RUNNING falls 8 cycles after the abort, with ABORTED, and with RATE_CHANGE exactly when
