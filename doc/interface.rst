@@ -636,10 +636,23 @@ eQ^2)`` is summed exactly (40 bits). At the end of the block:
 - ``R = 256 (10 + BLK + 2u) + C - LE`` is the power ratio in 1/256 of a
   binary log, with ``C`` = 256, 850 and 1380 for QPSK, 16QAM and 64QAM
   (``256 log2`` of the mean symbol power 2, 10 and 42 in units of ``2^2u``).
-- ``SNR = clamp((771 R + 128) >>> 8, -32768, 32767)`` in 1/256 dB.
+- ``SNR = (771 R + 128) >>> 8`` in 1/256 dB.
 - With ``z = -R``, ``k = z >>> 9`` and ``j = (z >>> 3) mod 64``,
   ``EVM = clamp(floor(TEXP[j] 2^(k+1)), 0, 65535)`` in 1/65536 (rms error
   over rms symbol), with ``TEXP[j] = round(2^15 2^(j/64))``.
+
+The SNR needs no clamp, because R is bounded in every legal setting. No
+slicing error exceeds 512 in magnitude (inside the decision range ``|e| <=
+2^u <= 512``, outside it ``|e| <= 512 - (M-1) 2^u``), so ``1 <= E <= B 2^19
+= 2^(29 + BLK)`` and ``0 <= LE <= 256 (29 + BLK)``. With ``u`` from 2 up to
+9 (QPSK), 8 (16QAM) or 7 (64QAM) and ``BLK`` from 0 to 7, we get:
+
+- ``R >= 256 (2u - 19) + C >= -3584`` (QPSK, ``u = 2``), so ``SNR >= -10794``;
+- ``R <= 256 (10 + BLK + 2u) + C <= 9316`` (64QAM, ``u = 7``, ``BLK = 7``),
+  so ``SNR <= 28057``.
+
+Both lie well inside the 16-bit field, and ``SNR = 32767`` is reached only
+with ``E = 0``.
 
 Rounding in ``TLOG`` and ``TEXP`` is half away from zero. The estimate is
 decision-directed, so it reads high where decision errors are frequent. It

@@ -72,8 +72,6 @@ module bnq_mon_est (
   localparam [K_W-1:0] C_QAM16 = 16'd850;
   localparam [K_W-1:0] C_QAM64 = 16'd1380;
   localparam [K_W-1:0] K_OFFSET = 16'd2560;  // 256 (10 + BLK + 2u) for BLK 0, u 0
-  localparam signed [PROD_W-1:0] SNR_MAX = 32767;
-  localparam signed [PROD_W-1:0] SNR_MIN = -32768;
   localparam [BNQ_MON_TEXP_W-1:0] EVM_MAX = 16'hFFFF;
 
   genvar comp;
@@ -402,8 +400,8 @@ module bnq_mon_est (
       wire signed [R_W-1:0] ratio = est_ratio_s6[pol];
       wire signed [PROD_W-1:0] product = ratio * $signed(11'sd771) + $signed(27'sd128);
       wire signed [PROD_W-1:0] snr_full = product >>> 8;
-      wire [SNR_W-1:0] snr = (snr_full > SNR_MAX) ? 16'h7FFF :
-          (snr_full < SNR_MIN) ? 16'h8000 : snr_full[SNR_W-1:0];
+      // R of a legal setting lies in -3584..9316, so the SNR always fits 16 bits without a clamp.
+      wire [SNR_W-1:0] snr = snr_full[SNR_W-1:0];
 
       // EVM = TEXP[j] 2^(k+1) with z = -R, k = z >>> 9 and j = (z >>> 3) mod 64
       wire signed [R_W:0] minus = -{ratio[R_W-1], ratio};

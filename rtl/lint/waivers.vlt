@@ -72,6 +72,8 @@ lint_off -rule SYNCASYNCNET -file "*" -match "*sync_stage_q*"
 // MONITOR
 // The estimator reads only the slicing fields of each settings set.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bnq_mon_est.v" -match "*'cfg'*"
+// The SNR of every legal setting fits 16 bits, so the sign copies above them are not read.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bnq_mon_est.v" -match "*'snr_full'*"
 
 // CARRIER RECOVERY REQUANTIZATION
 // The rounding shift drops the low bits of the sum by design, and the feedback references, which fit 12 bits,
