@@ -317,7 +317,9 @@ the cause is taken. A taken beat is written to
 the capture memory one cycle later, or enters ``bnq_tc_cmp``. ``tc_cap_done``
 is raised 7 cycles after the end, and the state register of ``bnq_tc_ctrl``
 adds the eighth. By then every taken beat is stored and counted. An abort in
-the wait state clears the results as the start would have.
+the wait state clears the results as the start would have. An abort that
+follows the end of the run (a cause up to the cycle of ``tc_cap_done``, seen
+by ``bnq_tc_cap`` up to one cycle later) keeps them.
 
 With ``COMPARE`` set, the reference reader runs ahead of the output beats
 through a four-entry queue of level indices, so the one-port memory keeps up

@@ -109,14 +109,17 @@ module bnq_tc_cap (
   reg tc_armed_q;
   reg tc_last_due_q;
   reg [DONE_DELAY-1:0] tc_done_q;
+  reg tc_done_late_q;  // the last cycle in which an abort can follow the end
 
   wire tc_start = tc_run_start && !tc_run_abort;
   wire tc_taken = tc_armed_q && m_axis_tvalid && !tc_run_abort;
   // The run ends in the cycle its last output beat is due, so a beat lost in the engine cannot
   // hold it.
   wire tc_end = tc_last_due_q && !tc_run_abort;
-  // An abort before the run reaches the memories still clears the results, as the start did.
-  wire tc_clear = tc_run_start || (tc_run_abort && !tc_active_q);
+  // An abort before the run reaches the memories still clears the results, as the start did. An
+  // abort that follows the end of the run keeps them, because its beats were all taken.
+  wire tc_ended = (|tc_done_q) || tc_done_late_q;
+  wire tc_clear = tc_run_start || (tc_run_abort && !tc_active_q && !tc_ended);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -129,8 +132,10 @@ module bnq_tc_cap (
       tc_armed_q       <= 1'b0;
       tc_last_due_q    <= 1'b0;
       tc_done_q        <= {DONE_DELAY{1'b0}};
+      tc_done_late_q   <= 1'b0;
     end else begin
-      tc_done_q <= {tc_done_q[DONE_DELAY-2:0], tc_end};
+      tc_done_q      <= {tc_done_q[DONE_DELAY-2:0], tc_end};
+      tc_done_late_q <= tc_cap_done;
       if (tc_run_abort || tc_end) begin
         tc_active_q     <= 1'b0;
         tc_first_wait_q <= 1'b0;
