@@ -66,7 +66,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/bnq_cpr_fd.v" -match "*'src_ref'*"
 // RESETS
 // The weight store samples the datapath reset as data to abandon a reload, and the units also use it as their reset.
 lint_off -rule SYNCASYNCNET -file "*" -match "*drain_dp_rst_n_q*"
-// The synchronized reset also holds PREADY and TREADY low as data while it is active.
+// The reset synchronizer shifts its own stages as data and resets the units from the last one.
 lint_off -rule SYNCASYNCNET -file "*" -match "*sync_stage_q*"
 
 // MONITOR
