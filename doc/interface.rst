@@ -1030,7 +1030,8 @@ A read beat of a register returns the value that the register holds in the
 cycle in which the slave reads it. For a read burst accepted in cycle ``a``
 while the read channel is idle and no write burst to the registers is in
 progress, the first beat is read in cycle ``a+2`` and each later beat one
-cycle after the one before while ``rready`` stays high. A write beat reaches
+cycle after the one before while ``rready`` stays high and no write beat
+reaches the registers in the same cycle. A write beat reaches
 a register in the cycle after its W handshake, while the B channel has room
 for the burst's response. Software and the
 testbench can therefore time a status bit to the cycle.
@@ -1055,6 +1056,7 @@ Size over 8 bytes                                                 ``SLVERR`` on 
 Burst type 3 (reserved)                                           ``SLVERR`` on every beat, no effect
 Write to a read-only register                                     ``OKAY``, no effect
 Read and write beats that want one memory in the same cycle       The write beat goes first
+Read and write beats that want the registers in the same cycle    The read beat waits a cycle
 ================================================================  ==============================================
 
 The check against a run is made when the burst is accepted, and its answer
