@@ -9,7 +9,7 @@ module bnq_in (
     s_axis_tlast,
     csr_cfg0,
     csr_cfg1,
-    csr_enable,
+    drain_ready,
     csr_epoch,
     csr_land_ok,
     drain_hold,
@@ -57,7 +57,7 @@ module bnq_in (
   // SETTINGS
   input wire [BNQ_CFG_W-1:0] csr_cfg0;
   input wire [BNQ_CFG_W-1:0] csr_cfg1;
-  input wire csr_enable;  // input open: the ready flop of the drain unit, low in either reset and the hold
+  input wire drain_ready;  // input open, low in either reset and in the hold
   input wire csr_epoch;
   input wire csr_land_ok;
   input wire drain_hold;  // the datapath reset waits for the slots in flight
@@ -102,7 +102,7 @@ module bnq_in (
   wire in_drop = in_arrive && in_full && !in_sof;
   wire in_accept = in_arrive && !in_drop;
 
-  assign s_axis_tready = csr_enable;
+  assign s_axis_tready = drain_ready;
   assign in_beat = in_arrive;
   assign in_overrun = in_arrive && in_full;
 

@@ -227,7 +227,7 @@ module bnq_top (
       .s_axis_tlast  (s_axis_tlast),
       .csr_cfg0      (csr_cfg0),
       .csr_cfg1      (csr_cfg1),
-      .csr_enable    (drain_ready),
+      .drain_ready   (drain_ready),
       .csr_epoch     (csr_epoch),
       .csr_land_ok   (csr_land_ok),
       .drain_hold    (drain_hold),

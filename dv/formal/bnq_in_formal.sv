@@ -2,7 +2,7 @@ module bnq_in_formal (
     input logic         clk,
     input logic         rst_n,
     input logic         s_axis_tuser,
-    input logic         csr_enable,
+    input logic         drain_ready,
     input logic [180:0] csr_cfg0,
     input logic [180:0] csr_cfg1,
     input logic         csr_epoch,
@@ -62,7 +62,7 @@ module bnq_in_formal (
   always_comb begin
     if (!live_q) assume (!rst_n);
     assume (rst_n || drain_hold);
-    assume (!csr_enable || (rst_n && !drain_hold));
+    assume (!drain_ready || (rst_n && !drain_hold));
     if (live_q && hold_q && !drain_hold) assume (rst_n && !rst_q);
     if (live_q) begin
       assume (out_time == {12'd0, next_id_q});

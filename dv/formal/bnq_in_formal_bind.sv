@@ -2,7 +2,7 @@ bind bnq_in bnq_in_formal u_formal (
     .clk           (clk),
     .rst_n         (rst_n),
     .s_axis_tuser  (s_axis_tuser[0]),
-    .csr_enable    (csr_enable),
+    .drain_ready   (drain_ready),
     .csr_cfg0      (csr_cfg0),
     .csr_cfg1      (csr_cfg1),
     .csr_epoch     (csr_epoch),

@@ -56,7 +56,7 @@ module bnq_inout_tb;
   logic s_axis_tlast;
   logic [BNQ_CFG_W-1:0] csr_cfg0;
   logic [BNQ_CFG_W-1:0] csr_cfg1;
-  logic csr_enable;
+  logic drain_ready;
   logic csr_epoch;
   logic csr_land_ok;
   logic [BNQ_TIME_W-1:0] out_time;
@@ -97,7 +97,7 @@ module bnq_inout_tb;
       .s_axis_tlast  (s_axis_tlast),
       .csr_cfg0      (csr_cfg0),
       .csr_cfg1      (csr_cfg1),
-      .csr_enable    (csr_enable),
+      .drain_ready   (drain_ready),
       .csr_epoch     (csr_epoch),
       .csr_land_ok   (csr_land_ok),
       .drain_hold    (1'b0),
@@ -638,7 +638,7 @@ module bnq_inout_tb;
     cfg_of[1] = settings(mode1);
     csr_cfg0 = cfg_of[0];
     csr_cfg1 = cfg_of[1];
-    csr_enable = 1'b1;
+    drain_ready = 1'b1;
     csr_epoch = 1'b0;
     csr_land_ok = 1'b0;
     land_offer = 0;
