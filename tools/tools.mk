@@ -34,9 +34,8 @@ SYN_LINT = gatesyn lint --top $(1) --rules chip --no-latches \
 # The standard cell libraries come first because the first Liberty file sets the time unit (ps).
 # $(call SYNTH,top,file list,sdc,netlist,stages folder[,parameters of the top as NAME=VALUE[,options]])
 SYNTH_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
-# The full builds copy a register that more than 64 pins read, such as the rate-decoded copy number
-# that one register gives half the network tiles.
-SYNTH_FULL_OPTIONS = --copy-fanout 64
+# Options of the full builds only. The RTL carries its own register copies where fanout needs them.
+SYNTH_FULL_OPTIONS =
 # The netlist is the same at any thread count.
 SYNTH_THREADS ?= 1
 SYNTH = gatesyn --top $(1) --threads $(SYNTH_THREADS) \
