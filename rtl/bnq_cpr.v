@@ -1,5 +1,8 @@
 // Carrier recovery: NCO with frequency loop, blind phase search, unwrapping and decisions.
-module bnq_cpr (
+module bnq_cpr #(
+    parameter PHASES = 64,  // test phases built in the phase search
+    parameter LANES  = 4    // lanes of a slot that reach the phase search
+) (
     clk,
     rst_n,
     csr_cfg0,
@@ -25,9 +28,6 @@ module bnq_cpr (
 );
 
   `include "bnq_defs.vh"
-
-  parameter PHASES = 64;  // test phases built in the phase search
-  parameter LANES = BNQ_LANES;  // lanes of a slot that reach the phase search
 
   localparam PHASE_IDX_W = 6;
   localparam LOOP_W = BNQ_NCO_W + 5;

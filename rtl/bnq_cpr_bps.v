@@ -1,5 +1,8 @@
 // Blind phase search window, history and arg-min of the carrier recovery.
-module bnq_cpr_bps (
+module bnq_cpr_bps #(
+    parameter PHASES = 64,  // phases 0 to PHASES-1 are built
+    parameter LANES  = 4    // lanes of a slot that reach the search
+) (
     clk,
     rst_n,
     csr_cfg0,
@@ -18,9 +21,6 @@ module bnq_cpr_bps (
 );
 
   `include "bnq_defs.vh"
-
-  parameter PHASES = 64;  // phases 0 to PHASES-1 are built
-  parameter LANES = BNQ_LANES;  // lanes of a slot that reach the search
 
   localparam PHASE_IDX_W = 6;
   localparam LOOP_W = BNQ_NCO_W + 5;  // frequency, block start and end, block number, generation
