@@ -84,3 +84,10 @@ PNR_RUN = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(1)) \
 # An SDC line that synthesis cannot apply is only a warning there, so the log is searched for it.
 # $(call SYNTH_LOG_CHECK,log)
 SYNTH_LOG_CHECK = ! grep -E '\[SDC-002\]' $(1)
+
+# TIMING REPORT
+# Every endpoint of a synthesized netlist, one a line with its worst path and worst first, then the
+# answers to a file of further queries (- for none), at the estimate of synthesis.
+# $(call SYNTH_PATHS,netlist,sdc,top,query file)
+SYNTH_PATHS = gatesyn tools/synth_paths.tcl $(1) $(2) $(3) 100000000 100000 $(4) \
+	$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)
