@@ -48,6 +48,24 @@ synth:
 		2>&1 | tee $(BUILD)/synth/synth.log; exit $${PIPESTATUS[0]}
 	$(call SYNTH_LOG_CHECK,$(BUILD)/synth/synth.log)
 
+# PATHS BETWEEN UNITS
+# No layout times a path between two units, or between a unit and the logic or ports of the top, so
+# each must have 250 ps of slack in the synthesized netlist of make synth.
+CROSS = $(BUILD)/synth/$(TOP)
+CROSS_ARGS = $(TOP) rtl syn/pnr_units.txt $(CROSS).v $(CROSS)_paths.txt
+
+.PHONY: synth_cross
+synth_cross:
+	@test -s $(CROSS).v || { echo "no netlist $(CROSS).v, run make synth"; exit 1; }
+	$(call SYNTH_PATHS,$(CROSS).v,$(SDC),$(TOP),-) > $(CROSS)_paths.txt 2>&1
+	python3 syn/synth_cross.py plan $(CROSS_ARGS) $(CROSS)_queries.tcl
+	rm -f $(CROSS)_queries.txt
+	if grep -q '^report_checks' $(CROSS)_queries.tcl; then \
+		$(call SYNTH_PATHS,$(CROSS).v,$(SDC),$(TOP),$(CROSS)_queries.tcl) > $(CROSS)_queries.txt 2>&1; \
+	fi
+	python3 syn/synth_cross.py check $(CROSS_ARGS) $(CROSS)_queries.txt | tee $(CROSS)_cross.txt; \
+		exit $${PIPESTATUS[0]}
+
 # TESTS
 # A test passes only when the simulator exits 0 and the last line of its log is TEST PASSED.
 # $(call sim_test,name,file list,C sources,top,seed,plusargs,random start module)
