@@ -132,6 +132,7 @@ module bnq_mlp #(
   wire mlp_kwin_last = mlp_emit_data && mlp_in_kwin && (mlp_kwin_index == BNQ_KWIN - 1);
   wire mlp_emit_live = mlp_emit_data && mlp_emit_en && mlp_have_q && !mlp_in_kwin;
   wire mlp_emit_done = (mlp_emit_start && !mlp_reload) || mlp_kwin_last;
+  wire mlp_unload = mlp_emit_start && !mlp_emit_en;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -145,6 +146,9 @@ module bnq_mlp #(
 
   // RELOAD SEQUENCE
   // The array is rewritten only after every slot taken before the boundary has left it.
+  wire mlp_request_go = (mlp_rl_state_q == RL_REQUEST) && !wmem_load_busy;
+  wire [1:0] mlp_rate_next = (mlp_request_go && !mlp_reload && !mlp_unload) ? mlp_rl_rate_q : mlp_rate_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mlp_rl_state_q <= RL_IDLE;
@@ -165,7 +169,7 @@ module bnq_mlp #(
         mlp_rl_rate_q <= mlp_emit_rate;
         mlp_have_q <= 1'b1;
         mlp_loaded_q <= 1'b0;
-      end else if (mlp_emit_start && !mlp_emit_en) begin
+      end else if (mlp_unload) begin
         // A bank can be rewritten while the network is off, so an epoch without it unloads the array.
         mlp_have_q   <= 1'b0;
         mlp_loaded_q <= 1'b0;
@@ -178,7 +182,7 @@ module bnq_mlp #(
             end
           end
           RL_REQUEST: begin
-            if (!wmem_load_busy) begin
+            if (mlp_request_go) begin
               mlp_req_q <= 1'b1;
               mlp_shape_q <= mlp_rl_bank_q ? csr_shape1 : csr_shape0;
               mlp_rate_q <= mlp_rl_rate_q;
@@ -276,6 +280,7 @@ module bnq_mlp #(
       .clk           (clk),
       .rst_n         (rst_n),
       .mlp_rate      (mlp_rate_q),
+      .mlp_rate_next (mlp_rate_next),
       .mlp_shape     (mlp_shape_q[BNQ_SHP_INSH-1:0]),
       .mlp_window    (mlp_window),
       .mlp_load_clear(mlp_req_q),

@@ -5,6 +5,7 @@ module bnq_mlp_array #(
     clk,
     rst_n,
     mlp_rate,
+    mlp_rate_next,
     mlp_shape,
     mlp_window,
     mlp_load_clear,
@@ -32,10 +33,13 @@ module bnq_mlp_array #(
   localparam SHAPE_W = BNQ_SHP_INSH;  // shape fields up to the input shift
   localparam WINDOW_W = COPIES * CHUNKS * CHUNK_W;
   localparam WEIGHTS_W = BNQ_TILE_IN * BNQ_TILE_OUT * BNQ_INT8_W;  // one tile, half a bank word
+  localparam GROUP_TILES = 8;  // tiles behind one register of the tile controls
+  localparam TILE_GROUPS = (TILES + GROUP_TILES - 1) / GROUP_TILES;
 
   input wire clk;
   input wire rst_n;
   input wire [BNQ_RATE_W-1:0] mlp_rate;
+  input wire [BNQ_RATE_W-1:0] mlp_rate_next;  // rate of the next cycle
   input wire [SHAPE_W-1:0] mlp_shape;
   input wire [WINDOW_W-1:0] mlp_window;
   input wire mlp_load_clear;
@@ -181,6 +185,79 @@ module bnq_mlp_array #(
     end
   end
 
+  // TILE CONTROL GROUPS
+  // Every tile control is registered once per group of tiles, so that no register reaches across the
+  // whole array. The registers of the groups are equal, and they are kept apart to hold each one
+  // near its own tiles. The copy number is decoded from the next rate, because the tile registers it
+  // once more. Groups of 8 never straddle a copy, whose tiles start at multiples of 24.
+  // A tile takes its weights a cycle after the word arrives. The reload still ends well inside the
+  // K window (128 data slots, at least 128 cycles), so no slot that uses the array sees the change.
+  wire [2*TILE_GROUPS-1:0] mlp_group_copy;
+  wire [GROUP_TILES*TILE_GROUPS-1:0] mlp_group_we;
+  wire [BNQ_BANK_WORD_W*TILE_GROUPS-1:0] mlp_group_data;
+  wire [4*TILE_GROUPS-1:0] mlp_group_position;  // one field per half of the word
+  wire [8*TILE_GROUPS-1:0] mlp_group_chunk;
+  wire [TILES-1:0] mlp_tile_hit;
+
+  genvar tile_group;
+  generate
+    for (tile_group = 0; tile_group < TILE_GROUPS; tile_group = tile_group + 1) begin : g_tile_group
+      localparam integer FIRST_TILE = tile_group * GROUP_TILES;
+      localparam integer COPY_RATE4 = FIRST_TILE / 24;
+      localparam integer COPY_RATE2 = FIRST_TILE / 48;
+      localparam integer GROUP_END = (FIRST_TILE + GROUP_TILES < TILES) ? FIRST_TILE + GROUP_TILES : TILES;
+
+      (* keep = "true" *) reg [1:0] mlp_copy_q;
+      (* keep = "true" *) reg [GROUP_TILES-1:0] mlp_we_q;
+      (* keep = "true" *) reg [BNQ_BANK_WORD_W-1:0] mlp_data_q;
+      (* keep = "true" *) reg [3:0] mlp_position_q;
+      (* keep = "true" *) reg [7:0] mlp_chunk_q;
+      reg [1:0] mlp_copy_next;
+      wire [GROUP_TILES-1:0] mlp_we;
+
+      always @(*) begin
+        case (mlp_rate_next)
+          BNQ_RATE_4: mlp_copy_next = COPY_RATE4[1:0];
+          BNQ_RATE_2: mlp_copy_next = COPY_RATE2[1:0];
+          default: mlp_copy_next = 2'd0;
+        endcase
+      end
+
+      genvar member;
+      for (member = 0; member < GROUP_TILES; member = member + 1) begin : g_member
+        if (FIRST_TILE + member < GROUP_END) begin : g_built
+          assign mlp_we[member] = mlp_tile_hit[FIRST_TILE+member];
+        end else begin : g_unbuilt
+          assign mlp_we[member] = 1'b0;
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          mlp_copy_q <= 2'd0;
+          mlp_we_q <= {GROUP_TILES{1'b0}};
+          mlp_position_q <= 4'd0;
+          mlp_chunk_q <= 8'd0;
+        end else begin
+          mlp_copy_q <= mlp_copy_next;
+          mlp_we_q <= mlp_we;
+          mlp_position_q <= {mlp_step_position[1][1:0], mlp_step_position[0][1:0]};
+          mlp_chunk_q <= {mlp_step_chunk[1], mlp_step_chunk[0]};
+        end
+      end
+
+      always @(posedge clk) begin
+        mlp_data_q <= mlp_load_data;
+      end
+
+      assign mlp_group_copy[2*tile_group+:2] = mlp_copy_q;
+      assign mlp_group_we[GROUP_TILES*tile_group+:GROUP_TILES] = mlp_we_q;
+      assign mlp_group_data[BNQ_BANK_WORD_W*tile_group+:BNQ_BANK_WORD_W] = mlp_data_q;
+      assign mlp_group_position[4*tile_group+:4] = mlp_position_q;
+      assign mlp_group_chunk[8*tile_group+:8] = mlp_chunk_q;
+    end
+  endgenerate
+
   // TILES AND PARTIAL-SUM LINKS
   wire [           BUS_W-1:0] mlp_bus;
   wire [LINK_W*(TILES+1)-1:0] mlp_link;  // entry t feeds tile t, entry t + 1 is its output
@@ -196,6 +273,9 @@ module bnq_mlp_array #(
       localparam integer COPY_RATE4 = tile / 24;
       localparam integer COPY_RATE2 = tile / 48;
       localparam integer LOCAL_RATE1 = tile;
+      localparam integer GROUP = tile / GROUP_TILES;
+      localparam integer MEMBER = tile % GROUP_TILES;
+      localparam integer SLOT = tile % 2;  // half of the bank word, the same at every rate
 
       reg [6:0] mlp_local;
       reg [1:0] mlp_copy;
@@ -217,37 +297,29 @@ module bnq_mlp_array #(
         endcase
       end
 
-      // The copy changes only with a reload, so it is registered to keep the rate decode off
-      // the multiply and chain path.
-      reg [1:0] mlp_copy_q;
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          mlp_copy_q <= 2'd0;
-        end else begin
-          mlp_copy_q <= mlp_copy;
-        end
-      end
-
       wire mlp_hit = mlp_tile_word && (mlp_local[6:1] == mlp_load_addr);
       wire mlp_slot = mlp_local[0];
-      wire [1:0] mlp_position = mlp_slot ? mlp_step_position[1][1:0] : mlp_step_position[0][1:0];
-      wire [3:0] mlp_chunk = mlp_slot ? mlp_step_chunk[1] : mlp_step_chunk[0];
+
+      assign mlp_tile_hit[tile] = mlp_hit;
+
+      // The tile takes its load fields from the group registers, a cycle after the word arrived.
+      wire [1:0] mlp_load_position = mlp_group_position[4*GROUP+2*SLOT+:2];
+      wire [3:0] mlp_load_chunk = mlp_group_chunk[8*GROUP+4*SLOT+:4];
 
       bnq_mlp_tile #(
           .TILE(tile)
       ) u_tile (
           .clk              (clk),
           .rst_n            (rst_n),
-          .mlp_copy         (mlp_copy_q),
+          .mlp_copy         (mlp_group_copy[2*GROUP+:2]),
           .mlp_bus          (mlp_bus),
           .mlp_chain_in     (mlp_link[tile*LINK_W+:LINK_W]),
           .mlp_chain_out    (mlp_link[(tile+1)*LINK_W+:LINK_W]),
-          .mlp_load_we      (mlp_hit),
-          .mlp_load_weights (mlp_load_data[WEIGHTS_W*mlp_slot+:WEIGHTS_W]),
-          .mlp_load_position(mlp_position),
-          .mlp_load_chunk   (mlp_chunk),
-          .mlp_load_start   (mlp_chunk == 4'd0)
+          .mlp_load_we      (mlp_group_we[GROUP_TILES*GROUP+MEMBER]),
+          .mlp_load_weights (mlp_group_data[BNQ_BANK_WORD_W*GROUP+WEIGHTS_W*SLOT+:WEIGHTS_W]),
+          .mlp_load_position(mlp_load_position),
+          .mlp_load_chunk   (mlp_load_chunk),
+          .mlp_load_start   (mlp_load_chunk == 4'd0)
       );
 
       // run end marks per copy

@@ -47,10 +47,19 @@ module bnq_mlp_tile #(
   reg [ POSITION_W-1:0] mlp_position_q;
   reg [CHUNK_IDX_W-1:0] mlp_chunk_q;
   reg                   mlp_start_q;
+  reg [     COPY_W-1:0] mlp_copy_q;
 
   always @(posedge clk) begin
     if (mlp_load_we) begin
       mlp_weight_q <= mlp_load_weights;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mlp_copy_q <= {COPY_W{1'b0}};
+    end else begin
+      mlp_copy_q <= mlp_copy;
     end
   end
 
@@ -79,7 +88,7 @@ module bnq_mlp_tile #(
         for (chunk = 0; chunk < CHUNKS; chunk = chunk + 1) begin : g_chunk
           localparam SOURCE = (copy * POSITIONS + position) * CHUNKS + chunk;
           if (BNQ_MLP_SOURCE_OK[(TILE*COPIES*POSITIONS*CHUNKS)+SOURCE]) begin : g_wired
-            wire mlp_hit = (mlp_copy == copy) && (mlp_position_q == position) && (mlp_chunk_q == chunk);
+            wire mlp_hit = (mlp_copy_q == copy) && (mlp_position_q == position) && (mlp_chunk_q == chunk);
             assign mlp_pick[SOURCE*CHUNK_W+:CHUNK_W] = {CHUNK_W{mlp_hit}} & mlp_bus[SOURCE*CHUNK_W+:CHUNK_W];
           end else begin : g_open
             assign mlp_pick[SOURCE*CHUNK_W+:CHUNK_W] = {CHUNK_W{1'b0}};
