@@ -37,9 +37,8 @@ SYN_LINT = gatesyn lint --top $(1) --rules chip --no-latches \
 # The standard cell libraries come first because the first Liberty file sets the time unit (ps).
 # $(call SYNTH,top,file list,sdc,netlist,stages folder[,parameters of the top as NAME=VALUE[,options]])
 SYNTH_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
-# The full builds copy a register that more than 64 pins read, such as the rate-decoded copy number
-# that one register gives half the network tiles.
-SYNTH_FULL_OPTIONS = --copy-fanout 64
+# Options of the full builds only. The RTL carries its own register copies where fanout needs them.
+SYNTH_FULL_OPTIONS =
 # The netlist is the same at any thread count.
 SYNTH_THREADS ?= 1
 SYNTH = gatesyn --top $(1) --threads $(SYNTH_THREADS) \
@@ -88,3 +87,10 @@ PNR_RUN = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(1)) \
 # An SDC line that synthesis cannot apply is only a warning there, so the log is searched for it.
 # $(call SYNTH_LOG_CHECK,log)
 SYNTH_LOG_CHECK = ! grep -E '\[SDC-002\]' $(1)
+
+# TIMING REPORT
+# Every endpoint of a synthesized netlist, one a line with its worst path and worst first, then the
+# answers to a file of further queries (- for none), at the estimate of synthesis.
+# $(call SYNTH_PATHS,netlist,sdc,top,query file)
+SYNTH_PATHS = gatesyn tools/synth_paths.tcl $(1) $(2) $(3) 100000000 100000 $(4) \
+	$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)
