@@ -25,6 +25,7 @@ PNR_UTILIZATION_bnq_adapt_tap := 15
 PNR_HOLD_MARGIN_bnq_cpr_metric := 10
 PNR_HOLD_MARGIN_bnq_cpr_bps := 10
 PNR_HOLD_MARGIN_bnq_mlp := 10
+PNR_HOLD_MARGIN_bnq_adapt_tap := 10
 
 PNR_UTILIZATION := $(or $(PNR_UTILIZATION_$(PNR_UNIT)),40)
 PNR_MACRO_HALO := $(or $(PNR_MACRO_HALO_$(PNR_UNIT)),2 2)
