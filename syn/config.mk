@@ -24,6 +24,9 @@ export MACRO_PLACE_HALO = $(PNR_MACRO_HALO)
 # Each macro is moved by less than a track so that the router reaches its side pins along their own
 # layer and never lands a via on them beside the macro's power stripes.
 export POST_MACRO_PLACE_TCL = $(PROJECT_DIR)/syn/pnr_macro_pins.tcl
+# The track of that layer that still runs over the macro beside its pins is blocked once the power
+# grid is in, so that no via lands between the pins and the macro's power stripe ends.
+export POST_PDN_TCL = $(PROJECT_DIR)/syn/pnr_macro_tracks.tcl
 export GDS_ALLOW_EMPTY = fake.*
 
 # CORNERS
