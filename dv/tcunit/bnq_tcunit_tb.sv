@@ -472,8 +472,9 @@ module bnq_tcunit_tb;
 
   // COUNTER AND LOCK CHECKS
   // The counters hold every beat DoneDelay cycles after it leaves, and a lock is shown one cycle
-  // earlier. Only beats taken before an abort are checked.
-  longint abort_cycle;
+  // earlier. Only beats that leave up to the cycle of an abort's cause are taken and checked.
+  localparam longint Never = longint'(1) << 62;
+  longint cause_cycle;
   int next_count_check;
   int next_lock_check;
 
@@ -481,7 +482,7 @@ module bnq_tcunit_tb;
     while (next_count_check < emitted && out_cycle[next_count_check] + DoneDelay <= cyc) begin
       int k;
       k = next_count_check;
-      if (out_cycle[k] < abort_cycle && run_compare && out_cycle[k] + DoneDelay == cyc &&
+      if (out_cycle[k] <= cause_cycle && run_compare && out_cycle[k] + DoneDelay == cyc &&
           !(drop_last && k == run_beats - 1)) begin
         if (tc_err_x !== 32'(exp_err[k][0]) || tc_err_y !== 32'(exp_err[k][1]) ||
             tc_count !== 32'(exp_count[k])) begin
@@ -496,7 +497,7 @@ module bnq_tcunit_tb;
     while (next_lock_check < emitted && out_cycle[next_lock_check] + DoneDelay - 1 <= cyc) begin
       int k;
       k = next_lock_check;
-      if (out_cycle[k] < abort_cycle && run_compare && ref_closed[k] &&
+      if (out_cycle[k] <= cause_cycle && run_compare && ref_closed[k] &&
           out_cycle[k] + DoneDelay - 1 == cyc) begin
         if (tc_swap !== ref_lock_swap[k] || tc_rot_x !== 2'(ref_lock_rot[k][0]) ||
             tc_rot_y !== 2'(ref_lock_rot[k][1])) begin
@@ -511,9 +512,10 @@ module bnq_tcunit_tb;
   end
 
   // RUN END AND ABORT WATCH
-  // The run's rate is mode_rate in the cycle of the start write. A run is aborted by a write with
-  // RUN clear, by tready low, or in the first cycle in which mode_rate shows another rate, and
-  // RATE_CHANGE is expected when mode_rate differs in the cycle of the abort.
+  // The run's rate is mode_rate in the cycle of the start write. The cause of an abort is a write
+  // with RUN clear, tready low, or the first cycle in which mode_rate shows another rate, and the
+  // abort takes effect in the next cycle. RATE_CHANGE is expected when mode_rate differs in the
+  // cycle of the abort, whatever the cause.
   bit busy_seen;
   longint fall_cycle;
   bit abort_rate;
@@ -526,11 +528,13 @@ module bnq_tcunit_tb;
           tc_reg_wdata[0]) begin
         start_rate = int'(tc_mode_rate);
       end
-      if (tc_play_busy && abort_cycle == longint'(1) << 62) begin
+      if (cause_cycle != Never && cyc == cause_cycle + 1) begin
+        abort_rate = int'(tc_mode_rate) != start_rate;
+      end
+      if (tc_play_busy && cause_cycle == Never) begin
         if ((tc_reg_wr && tc_reg_addr == 8'h00 && tc_reg_wstrb[0] && !tc_reg_wdata[0]) ||
             !tc_engine_tready || int'(tc_mode_rate) != start_rate) begin
-          abort_cycle = cyc;
-          abort_rate  = int'(tc_mode_rate) != start_rate;
+          cause_cycle = cyc;
         end
       end
     end
@@ -734,7 +738,7 @@ module bnq_tcunit_tb;
     next_count_check = 0;
     next_lock_check = 0;
     out_queue.delete();
-    abort_cycle = longint'(1) << 62;
+    cause_cycle = Never;
     abort_rate = 0;
     fall_cycle = -1;
     tc_mode_rate = 2'(run_rate);
@@ -827,26 +831,26 @@ module bnq_tcunit_tb;
   endtask
 
   // Waits out an abort and checks its timing, that no beat was played in or after its cycle, the
-  // status and the results of the beats taken before it.
+  // status and the results of the beats taken up to the cycle of its cause.
   task automatic finish_abort(input bit rate_change);
     int last_k;
     wait_idle(run_beats * 4 + 4 * Latency);
-    if (abort_cycle == longint'(1) << 62) fail("no abort seen");
+    if (cause_cycle == Never) fail("no abort seen");
     if (abort_rate !== rate_change) begin
       fail($sformatf("abort with rate change %b, the test meant %b", abort_rate, rate_change));
     end
-    if (fall_cycle != abort_cycle + DoneDelay) begin
-      fail($sformatf("RUNNING fell at %0d after an abort at %0d", fall_cycle, abort_cycle));
+    if (fall_cycle != cause_cycle + 1 + DoneDelay) begin
+      fail($sformatf("RUNNING fell at %0d after an abort cause at %0d", fall_cycle, cause_cycle));
     end
     for (int k = 0; k < played; k++) begin
-      if (play_cycle[k] >= abort_cycle) begin
-        fail($sformatf("beat %0d played in cycle %0d, abort in cycle %0d", k, play_cycle[k],
-                       abort_cycle));
+      if (play_cycle[k] > cause_cycle) begin
+        fail($sformatf("beat %0d played in cycle %0d, abort cause in cycle %0d", k, play_cycle[k],
+                       cause_cycle));
       end
     end
     repeat (2 * Latency) @(negedge clk);
     last_k = -1;
-    for (int k = 0; k < emitted; k++) if (out_cycle[k] < abort_cycle) last_k = k;
+    for (int k = 0; k < emitted; k++) if (out_cycle[k] <= cause_cycle) last_k = k;
     check_status(0, 1, 0, rate_change);
     check_results(last_k, run_compare);
     out_queue.delete();
@@ -999,8 +1003,8 @@ module bnq_tcunit_tb;
     tc_capt_idle = 1'b1;
     repeat (20) @(negedge clk);
     if (played != 0) fail("playback after an abort while waiting");
-    if (fall_cycle != abort_cycle + DoneDelay) begin
-      fail($sformatf("RUNNING fell at %0d after an abort at %0d", fall_cycle, abort_cycle));
+    if (fall_cycle != cause_cycle + 1 + DoneDelay) begin
+      fail($sformatf("RUNNING fell at %0d after an abort cause at %0d", fall_cycle, cause_cycle));
     end
     check_status(0, 1, 0);
     check_results(-1, 1);
@@ -1118,12 +1122,15 @@ module bnq_tcunit_tb;
   // after the arrival of the first beat of a pass (a commit that lands there, pass 0 included), 2
   // after the last beat played and before the run ends, 3 while the start waits for the
   // memories, 4 in the cycle after the start write, 5 in the cycle of a write with RUN clear, 6
-  // after an abort by a write, which leaves RATE_CHANGE clear.
+  // 0 to 7 cycles after a write with RUN clear, which sets RATE_CHANGE only when the change shows
+  // in the cycle of the abort, the one after the write.
   task automatic run_rate_abort(input int kind);
     int len = 24 + int'($urandom % 40);
     int loops = 3;
     int rate = int'($urandom % 3);
     int target;
+    int delay;
+    bit rate_change = 1'b1;
     setup(len, loops, rate, int'($urandom % 3), 4 * (1 + int'($urandom % 4)), 0, 1);
     err_pct = '{3, 3};
     start_run(kind == 3);
@@ -1163,11 +1170,13 @@ module bnq_tcunit_tb;
         target = int'($urandom % run_beats);
         while (played < target) @(negedge clk);
         reg_write32(8'h00, 32'h0);
-        repeat (int'($urandom % 8)) @(negedge clk);
+        delay = int'($urandom % 8);
+        repeat (delay) @(negedge clk);
         tc_mode_rate = 2'(other_rate(rate));
+        rate_change = delay == 0;
       end
     endcase
-    finish_abort(kind != 6);
+    finish_abort(rate_change);
     if ((kind == 3 || kind == 4) && played != 0) fail("playback after an abort before the first read");
     rate_aborts[kind]++;
   endtask
@@ -1246,7 +1255,7 @@ module bnq_tcunit_tb;
     busy_seen = 0;
     drop_last = 0;
     ref_base = '{0, 0, 0};
-    abort_cycle = longint'(1) << 62;
+    cause_cycle = Never;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (4) @(negedge clk);
