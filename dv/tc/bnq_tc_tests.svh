@@ -134,8 +134,10 @@ endtask
 // A write of one register word under a FIXED read of the word read_offset
 // holds. The read is accepted on an idle channel before the write, so its
 // beats sample known cycles, and the write is the only burst waiting for B.
-// The beat that samples the cycle after the W handshake must show the old
-// value and the next one the new value; the model checks every beat.
+// The write reaches the registers in the cycle after its W handshake, and the
+// read beat due then waits a cycle. The beat that samples the W cycle must
+// show the old value, no beat may sample the next cycle, and the beat after
+// it must show the new value. The model checks every beat.
 task automatic timed_write(input int read_offset, input int offset, input bit [63:0] value,
                            input bit [7:0] strb, output longint w_cycle);
   int delay_max = axi_delay_max;
@@ -149,6 +151,7 @@ task automatic timed_write(input int read_offset, input int offset, input bit [6
   longint r_prev = -1;
   int r_gaps = 0;
   int r_count = 0;
+  int sample_gaps = 0;
   bit seen_old = 1'b0;
   bit seen_new = 1'b0;
   w_cycle = -1;
@@ -197,12 +200,16 @@ task automatic timed_write(input int read_offset, input int offset, input bit [6
   if (old_value == new_value) fail($sformatf("the timed write of 0x%h changes nothing at 0x%h", offset, read_offset));
   for (int k = 0; k < TimedBeats; k++) begin
     int got = read_offset[2] ? blocking_rdata[k][63:32] : blocking_rdata[k][31:0];
-    if (blocking_rsample[k] == w_cycle + 1) begin
+    if (k > 0 && blocking_rsample[k] != blocking_rsample[k-1] + 1) sample_gaps++;
+    if (blocking_rsample[k] == w_cycle) begin
       seen_old = 1'b1;
       if (got != old_value)
-        fail($sformatf("0x%h reads 0x%h in cycle %0d, the cycle the write with W in %0d reaches it; expected 0x%h",
-                       read_offset, got, w_cycle + 1, w_cycle, old_value));
+        fail($sformatf("0x%h reads 0x%h in cycle %0d, the W cycle of the write; expected 0x%h", read_offset, got,
+                       w_cycle, old_value));
     end
+    if (blocking_rsample[k] == w_cycle + 1)
+      fail($sformatf("a read beat sampled cycle %0d, in which the write with W in %0d reaches the registers",
+                     w_cycle + 1, w_cycle));
     if (blocking_rsample[k] == w_cycle + 2) begin
       seen_new = 1'b1;
       if (got != new_value)
@@ -212,9 +219,11 @@ task automatic timed_write(input int read_offset, input int offset, input bit [6
   end
   if (!seen_old || !seen_new)
     fail($sformatf("the timed read sampled cycles %0d to %0d, not both %0d and %0d", blocking_rsample[0],
-                   blocking_rsample[TimedBeats-1], w_cycle + 1, w_cycle + 2));
+                   blocking_rsample[TimedBeats-1], w_cycle, w_cycle + 2));
+  if (sample_gaps != 1)
+    fail($sformatf("the timed read skipped %0d cycles, the write beat should delay it by exactly one", sample_gaps));
   $display("write of 0x%h with W in cycle %0d: 0x%h reads 0x%h up to cycle %0d and 0x%h from cycle %0d", offset,
-           w_cycle, read_offset, old_value, w_cycle + 1, new_value, w_cycle + 2);
+           w_cycle, read_offset, old_value, w_cycle, new_value, w_cycle + 2);
   $display("  R beats from cycle %0d with %0d gaps", r_first, r_gaps);
   blocking_rdata.delete();
   blocking_rresp.delete();
@@ -1138,10 +1147,15 @@ task automatic close_stream_after_abort();
 endtask
 
 
-// Output beats taken before a rate change lands on the first beat of pass 2:
-// those that leave by the cycle of that beat.
-function automatic int taken_before_landing(input int len, input int gap);
-  return len - 128 / gap + 1;
+// A rate change landed by played beat n shows on mode_rate in the next cycle,
+// the cause of the abort. The beats due up to the cause are played, and the
+// output beats that leave by it are taken.
+function automatic int played_to_landing(input int n, input int gap);
+  return (n * gap + 1) / gap + 1;
+endfunction
+
+function automatic int taken_to_landing(input int n, input int gap);
+  return (n * gap + 1 - BNQ_LATENCY) / gap + 1;
 endfunction
 
 // A commit with another rate lands on the first beat of pass 2 and aborts the run.
@@ -1159,7 +1173,8 @@ task automatic test_commit_rate();
   for (int round = 0; round < 2; round++) begin
     bit compare_on = round == 1;
     int gap = rate_gap(from_rate[round]);
-    int taken = taken_before_landing(CommitLen, gap);
+    int taken = taken_to_landing(CommitLen, gap);
+    int played = played_to_landing(CommitLen, gap);
     // the capture of round 0 writes over the reference, and the words it
     // leaves show that no beat after the abort was stored
     full_rate_axi();
@@ -1173,8 +1188,8 @@ task automatic test_commit_rate();
     allow_late = 1'b1;
     wait_end(CommitLen * gap, 1'b1, 1'b1);
     expect_mode_rate(to_rate[round], "after the rate change");
-    if (bnq_tc_played(model) != CommitLen + 1)
-      fail($sformatf("the model played %0d beats, the test expects %0d", bnq_tc_played(model), CommitLen + 1));
+    if (bnq_tc_played(model) != played)
+      fail($sformatf("the model played %0d beats, the test expects %0d", bnq_tc_played(model), played));
     read_all_regs();
     if (compare_on) expect_errors(0, 0, 4 * (taken - win));
     else expect_model(BNQ_TC_REG_CAPT, taken, "TC_CAPT");
@@ -1197,6 +1212,7 @@ endtask
 // A commit pending at the start lands on the first played beat.
 task automatic test_commit_pending();
   int len = 64;
+  int played;
   int value;
   full_rate_axi();
   load_capture(len, 20.0, -1, 0.0, 0.0);
@@ -1205,13 +1221,15 @@ task automatic test_commit_pending();
   wait_engine_idle();
 
   // another rate: the run is aborted after its first beat, and no beat is taken
+  played = played_to_landing(0, rate_gap(BNQ_RATE_4));
   commit_mode(BNQ_RATE_1, 2);
   start_run(len, 2, BNQ_RATE_4, 1'b1, 1'b0, 0, SliceQpsk);
   do step(); while (bnq_tc_first_beat(model) < 0);
   allow_late = 1'b1;
   wait_end(2000, 1'b1, 1'b1);
   expect_mode_rate(BNQ_RATE_1, "after the pending commit landed");
-  if (bnq_tc_played(model) != 1) fail($sformatf("the model played %0d beats, the test expects 1", bnq_tc_played(model)));
+  if (bnq_tc_played(model) != played)
+    fail($sformatf("the model played %0d beats, the test expects %0d", bnq_tc_played(model), played));
   read_all_regs();
   expect_model(BNQ_TC_REG_CAPT, 0, "TC_CAPT");
   close_stream_after_abort();
