@@ -37,6 +37,7 @@ enum { RESP_OKAY = 0, RESP_SLVERR = 2, RESP_DECERR = 3, RESP_OKAY_OR_SLVERR = 4 
 
 #define MAX_BURSTS 64
 #define MAX_REG_WRITES 16
+#define MAX_REG_BEATS 64
 #define MAX_WBEATS 1024
 #define MAX_MSGS 64
 #define HIST_N 8192
@@ -51,7 +52,8 @@ typedef struct {
   long long cycle;
   tc_regs r;
   long alt; /* earliest entry whose compare and capture fields also stand */
-  int soft; /* made by a register write, which a read may not see yet */
+  int soft;  /* made by a register write, which a read may not see yet */
+  int start; /* the first cycle of a run whose start cycle is exact */
 } tc_hist;
 
 typedef struct {
@@ -59,6 +61,12 @@ typedef struct {
   uint32_t data[2];
   int strb, last;
 } tc_wbeat;
+
+/* a write beat that reaches the registers in cycle reach, or up to WRITE_TOL later when not exact */
+typedef struct {
+  long long reach;
+  int exact;
+} tc_reg_beat;
 
 /* one half of a register beat on its way to the registers */
 typedef struct {
@@ -72,6 +80,7 @@ typedef struct {
   int beats, worst_seen, busy;
   int timed; /* accepted on an idle read channel, so its beats sample known cycles */
   long long accept, presented;
+  long long sample; /* cycle sampled by the last beat of a timed read */
   int before_start; /* accepted before the run start, to the playback memory */
   int early;        /* the same, its last memory access not yet bounded */
   int nbuf;
@@ -122,6 +131,8 @@ typedef struct {
   tc_regs r;
   tc_reg_write reg_q[MAX_REG_WRITES]; /* writes that have not reached the registers */
   int reg_q_count;
+  tc_reg_beat reg_beats[MAX_REG_BEATS]; /* the latest register write beats, for the reads they delay */
+  long reg_beat_count;
   tc_regs next;     /* registers from cycle next_from, after writes that reached them */
   long long next_from; /* -1 when no write waits to show */
   int next_start, next_exact;
@@ -135,7 +146,7 @@ typedef struct {
   int rate, rate_prev, pending_rate;
   long long rate_since;
   long long dp_set, ready_from; /* datapath reset written, first cycle s_axis_tready can be high */
-  int write_soft;
+  int write_soft, write_start;
 
   long long rready_low; /* last cycle with rready low */
   long long rate_fail;  /* last cycle with a wrong mode_rate */
@@ -207,6 +218,7 @@ static void hist_push(tc_model *m, long long cycle) {
   if (m->hist_count > 0 && hist_at(m, i - 1)->cycle == cycle && m->abort_alt < 0) {
     hist_at(m, i - 1)->r = m->r;
     hist_at(m, i - 1)->soft |= m->write_soft;
+    hist_at(m, i - 1)->start |= m->write_start;
     return;
   }
   if (m->hist_count == HIST_N) {
@@ -217,6 +229,7 @@ static void hist_push(tc_model *m, long long cycle) {
   e->cycle = cycle;
   e->r = m->r;
   e->soft = m->write_soft;
+  e->start = m->write_start;
   e->alt = m->abort_alt >= 0 ? m->abort_alt : i;
   if (e->alt < m->hist_base) e->alt = m->hist_base;
   m->hist_count++;
@@ -253,7 +266,9 @@ static uint32_t lag_mask(int n) {
 
 /* A read shows the register as it was in some cycle from lo to hi, one cycle
    for a read on an idle channel. Counters and the lock may lag by COUNT_LAG
-   cycles, and a register write may not be seen for WRITE_TOL cycles. */
+   cycles, and a register write may not be seen for WRITE_TOL cycles. The lag
+   stops at a start of exact cycle, which clears those fields, because every
+   beat of the run before was counted by the time RUNNING fell. */
 static int reg_check(tc_model *m, int n, long long lo, long long hi, uint32_t got, uint32_t *want) {
   const tc_run *r = &m->run;
   uint32_t lag = lag_mask(n);
@@ -296,6 +311,7 @@ static int reg_check(tc_model *m, int n, long long lo, long long hi, uint32_t go
         if (((w ^ got) & ~lag) == 0) found_exact = 1;
       }
     }
+    if (e->start && !e->soft && e->cycle <= lo) break;
   }
   return found_exact && found_lag;
 }
@@ -370,6 +386,7 @@ void bnq_tc_rst(void *h, long long cycle) {
   regs_reset(m);
   memset(&m->run, 0, sizeof(m->run));
   m->reg_q_count = 0;
+  m->reg_beat_count = 0;
   m->next_from = -1;
   m->next_start = 0;
   m->abort_alt = -1;
@@ -540,8 +557,10 @@ static void regs_show(tc_model *m, long long cycle) {
     m->r.err[0] = m->r.err[1] = m->r.count = m->r.capt = 0;
   }
   m->write_soft = !m->next_exact;
+  m->write_start = m->next_start && m->next_exact;
   hist_push(m, m->next_from);
   m->write_soft = 0;
+  m->write_start = 0;
   m->next_from = -1;
   m->next_start = 0;
 }
@@ -1091,6 +1110,13 @@ static void mem_write(tc_model *m, int region, long long cycle, int addr, int si
   }
   if (region == REGION_REGS) {
     int off = lane & 0xFFF8;
+
+    /* A beat without a strobe in its lanes may or may not count as reaching the registers. */
+    if ((off >> 2) < R_N) {
+      tc_reg_beat *rb = &m->reg_beats[m->reg_beat_count++ % MAX_REG_BEATS];
+      rb->reach = cycle + 1;
+      rb->exact = exact && strb != 0;
+    }
     /* The upper half first, so that a start sees a TC_LEN written in the same beat. */
     for (int half = 1; half >= 0; half--) {
       int bytes = (strb >> (4 * half)) & 0xF;
@@ -1207,6 +1233,18 @@ int bnq_tc_ar(void *h, long long cycle, long long presented, int id, int addr, i
   return resp;
 }
 
+/* Whether a register write beat reaches the registers in a cycle: 1 surely, -1 perhaps, 0 not. */
+static int reg_beat_at(const tc_model *m, long long cycle) {
+  int hit = 0;
+  long first = m->reg_beat_count > MAX_REG_BEATS ? m->reg_beat_count - MAX_REG_BEATS : 0;
+  for (long i = first; i < m->reg_beat_count; i++) {
+    const tc_reg_beat *rb = &m->reg_beats[i % MAX_REG_BEATS];
+    if (rb->exact && rb->reach == cycle) return 1;
+    if (!rb->exact && cycle >= rb->reach && cycle <= rb->reach + WRITE_TOL) hit = -1;
+  }
+  return hit;
+}
+
 /* Checks a read beat against the memories or the register history. Returns
    -1 for a beat of no outstanding burst, 1 for a beat that failed a check. */
 int bnq_tc_r(void *h, long long cycle, int id, const svBitVecVal *data, int resp, int last) {
@@ -1249,10 +1287,19 @@ int bnq_tc_r(void *h, long long cycle, int id, const svBitVecVal *data, int resp
   } else if (want == RESP_OKAY) {
     int off = a & 0xFFF8;
 
-    /* an idle read channel with rready high since the AR handshake issues beat k in cycle accept + 2 + k */
+    /* An idle read channel with rready high since the AR handshake reads beat 0 in cycle accept + 2 and
+       each later beat in the next cycle, but a beat waits a cycle for a write beat that reaches the
+       registers then. A write beat whose reach is not exact leaves the rest of the burst untimed. */
     long long lo = b->accept, hi = cycle;
     if (b->timed && m->rready_low < b->accept) {
-      lo = hi = b->accept + READ_ISSUE + b->beats;
+      long long s = b->beats == 0 ? b->accept + READ_ISSUE : b->sample + 1;
+      int hit;
+      while ((hit = reg_beat_at(m, s)) > 0) s++;
+      if (hit < 0) b->timed = 0;
+      b->sample = s;
+    }
+    if (b->timed && m->rready_low < b->accept) {
+      lo = hi = b->sample;
       if (hi > cycle)
         tc_fail(m, "read beat %d of the burst accepted in cycle %lld answered in cycle %lld, before its issue cycle",
                 b->beats, b->accept, cycle);
