@@ -518,6 +518,7 @@ module bnq_tcunit_tb;
   // cycle of the abort, whatever the cause.
   bit busy_seen;
   longint fall_cycle;
+  longint start_cycle;
   bit abort_rate;
 
   always @(posedge clk) begin
@@ -526,7 +527,8 @@ module bnq_tcunit_tb;
       busy_seen = tc_play_busy;
       if (!tc_play_busy && tc_reg_wr && tc_reg_addr == 8'h00 && tc_reg_wstrb[0] &&
           tc_reg_wdata[0]) begin
-        start_rate = int'(tc_mode_rate);
+        start_rate  = int'(tc_mode_rate);
+        start_cycle = cyc;
       end
       if (cause_cycle != Never && cyc == cause_cycle + 1) begin
         abort_rate = int'(tc_mode_rate) != start_rate;
@@ -1096,6 +1098,50 @@ module bnq_tcunit_tb;
     checks += 6;
   endtask
 
+  // A start after an aborted compare run clears the lock and the counters. They must read 0 in
+  // every cycle from the one after the start until the new run's first output beat leaves, before
+  // which nothing can be counted or locked.
+  task automatic run_restart_after_abort();
+    logic [7:0] addr[3] = '{8'h08, 8'h10, 8'h18};
+    logic [31:0] status;
+    logic [63:0] word;
+    longint stop_cycle;
+    int reads = 0;
+    setup(48 + int'($urandom % 32), 3, int'($urandom % 3), int'($urandom % 3), 16, 0, 1);
+    err_pct = '{4, 4};
+    transform_from(0, 1, 1 + int'($urandom % 3), 1 + int'($urandom % 3));
+    start_run(0);
+    while (emitted < run_len + 8) @(negedge clk);
+    reg_write32(8'h00, 32'h0);
+    finish_abort(0);
+    reg_read32(8'h0C, status);
+    if (status[12:8] === 5'd0) fail("the aborted run left no lock to clear");
+    setup(48 + int'($urandom % 32), 2, run_rate, int'($urandom % 3), 16, 0, 1);
+    err_pct = '{4, 4};
+    start_run(0);
+    stop_cycle = cyc + 4 * Latency;
+    tc_reg_rd = 1'b1;
+    tc_reg_addr = addr[0];
+    for (int i = 1; tc_reg_rd; i++) begin
+      @(negedge clk);
+      word = tc_reg_rdata;
+      if ((played > 0 && cyc >= play_cycle[0] + Latency) || cyc >= stop_cycle) begin
+        tc_reg_rd = 1'b0;
+      end else begin
+        if (addr[(i-1)%3] == 8'h08 ? word[44:40] !== 5'd0 : word !== 64'd0) begin
+          fail($sformatf("word 0x%h reads %h in the cycle %0d after the start", addr[(i-1)%3], word,
+                         cyc - 1 - start_cycle));
+        end
+        reads++;
+      end
+      tc_reg_addr = addr[i%3];
+    end
+    tc_reg_rd = 1'b0;
+    if (reads < 16) fail($sformatf("only %0d reads after the start", reads));
+    finish_run();
+    checks += reads;
+  endtask
+
   // PACE AND RATE CHANGE
   int paced[3];  // runs finished at each rate
   int rate_aborts[7];  // aborts of run_rate_abort by kind
@@ -1283,6 +1329,7 @@ module bnq_tcunit_tb;
     run_abort(1, 90);
     run_wait_for_idle();
     run_abort_waiting();
+    if ($test$plusargs("RESTART_AFTER_ABORT")) run_restart_after_abort();
     for (int rate = 0; rate < 3; rate++) begin
       run_pace(rate, 0);
       run_pace(rate, 1);
