@@ -285,6 +285,22 @@ task automatic start_run(input int len, input int loops, input int rate, input b
     fail($sformatf("the model paces the run by mode %0d, the test set up %0d", bnq_tc_run_rate(model), rate));
 endtask
 
+// The same start under a timed read of TC_STATUS, so that the model checks the
+// fields that the start clears in every cycle from the start on.
+task automatic start_run_timed(input int len, input int loops, input int rate, input bit capture_on,
+                               input bit compare_on, input int skip, input int slice);
+  longint w_cycle;
+  reg_write(BNQ_TC_REG_LEN, len);
+  reg_write(BNQ_TC_REG_SKIP, skip);
+  reg_write(BNQ_TC_REG_SLICE, slice);
+  timed_write(BNQ_TC_REG_STATUS, BNQ_TC_REG_CTRL, 64'(ctrl_value(1'b1, capture_on, compare_on, loops)), 8'h0F,
+              w_cycle);
+  if ((bnq_tc_reg(model, BNQ_TC_REG_STATUS) & 1) == 0)
+    fail("the model refused a start the test means to be legal");
+  else if (bnq_tc_run_rate(model) != rate)
+    fail($sformatf("the model paces the run by mode %0d, the test set up %0d", bnq_tc_run_rate(model), rate));
+endtask
+
 // Reads every test-chip register; the model checks each one.
 task automatic read_all_regs();
   int value;
@@ -868,7 +884,8 @@ task automatic test_rst(input int kind, input int rate = BNQ_RATE_4);
   // last beats of an aborted run leave, late
   repeat (400) step();
   load_reference(RstLen, 0, 0, 0, 0, 0, 16);
-  start_run(RstLen, 1, rate, 1'b0, 1'b1, 64, SliceQpsk);
+  if ($test$plusargs("TIMED_RESTART")) start_run_timed(RstLen, 1, rate, 1'b0, 1'b1, 64, SliceQpsk);
+  else start_run(RstLen, 1, rate, 1'b0, 1'b1, 64, SliceQpsk);
   wait_run(20000);
   read_all_regs();
   finish_test(RstLen);

@@ -7,7 +7,7 @@ TOP_TESTS += tc_axi_bursts tc_axi_raw tc_axi_errors tc_axi_rate tc_play_m4 tc_pl
 	tc_cmp_rot tc_cmp_loop tc_cmp_slip tc_rst_n tc_rst_dp tc_rst_enable tc_rst_abort tc_rst_abort_m2 \
 	tc_rst_abort_m1 tc_regs tc_regs_timed tc_random_start tc_axi_hold_w tc_axi_wrap tc_axi_strobes \
 	tc_pace_m4 tc_pace_m2 tc_pace_m1 tc_commit_keep tc_commit_rate tc_commit_pending tc_commit_pending_dp \
-	tc_cmp_16qam tc_cmp_64qam
+	tc_cmp_16qam tc_cmp_64qam tc_restart_abort_m1 tc_restart_dp
 
 # The interface specification aborts a run in the cycle after its cause. These tests fail until the RTL
 # does, because it still aborts in the cycle of the cause.
@@ -103,6 +103,13 @@ tc_rst_abort_m2:
 
 tc_rst_abort_m1:
 	$(call sim_test,$@,$(TC_F),$(TC_C),bnq_tc_tb,136,+TEST=rst_abort_m1 $(TC_PLUSARGS),)
+
+# The start after the aborted runs under a timed read of TC_STATUS, whose lock fields must stay clear.
+tc_restart_abort_m1:
+	$(call sim_test,$@,$(TC_F),$(TC_C),bnq_tc_tb,136,+TEST=rst_abort_m1 +TIMED_RESTART $(TC_PLUSARGS),)
+
+tc_restart_dp:
+	$(call sim_test,$@,$(TC_F),$(TC_C),bnq_tc_tb,132,+TEST=rst_dp +TIMED_RESTART $(TC_PLUSARGS),)
 
 # REGISTERS, STARTS AND REFUSALS
 tc_regs:
