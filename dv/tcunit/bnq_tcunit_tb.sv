@@ -1101,7 +1101,7 @@ module bnq_tcunit_tb;
   // A start after an aborted compare run clears the lock and the counters. They must read 0 in
   // every cycle from the one after the start until the new run's first output beat leaves, before
   // which nothing can be counted or locked.
-  task automatic run_restart_after_abort();
+  task automatic run_restart_after_abort(input int first);
     logic [7:0] addr[3] = '{8'h08, 8'h10, 8'h18};
     logic [31:0] status;
     logic [63:0] word;
@@ -1121,14 +1121,14 @@ module bnq_tcunit_tb;
     start_run(0);
     stop_cycle = cyc + 4 * Latency;
     tc_reg_rd = 1'b1;
-    tc_reg_addr = addr[0];
-    for (int i = 1; tc_reg_rd; i++) begin
+    tc_reg_addr = addr[first];
+    for (int i = first + 1; tc_reg_rd; i++) begin
       @(negedge clk);
       word = tc_reg_rdata;
       if ((played > 0 && cyc >= play_cycle[0] + Latency) || cyc >= stop_cycle) begin
         tc_reg_rd = 1'b0;
       end else begin
-        if (addr[(i-1)%3] == 8'h08 ? word[44:40] !== 5'd0 : word !== 64'd0) begin
+        if (addr[(i-1)%3] == 8'h08 ? {word[44:40], word[36]} !== 6'd0 : word !== 64'd0) begin
           fail($sformatf("word 0x%h reads %h in the cycle %0d after the start", addr[(i-1)%3], word,
                          cyc - 1 - start_cycle));
         end
@@ -1329,7 +1329,10 @@ module bnq_tcunit_tb;
     run_abort(1, 90);
     run_wait_for_idle();
     run_abort_waiting();
-    if ($test$plusargs("RESTART_AFTER_ABORT")) run_restart_after_abort();
+    // each word is read first in one of the three
+    if ($test$plusargs("RESTART_AFTER_ABORT")) begin
+      for (int first = 0; first < 3; first++) run_restart_after_abort(first);
+    end
     for (int rate = 0; rate < 3; rate++) begin
       run_pace(rate, 0);
       run_pace(rate, 1);
