@@ -5,10 +5,9 @@
 // datapath reset once the slots in flight have finished.
 task automatic compare_counters();
   int value;
-  for (int i = 0; i < 8; i++)
-    apb_read(BNQ_REG_CNT_OVERRUN + 4 * i, (i == 1 && allow_late) ? 0 : -1, value);
+  for (int i = 0; i < 8; i++) apb_read(BNQ_REG_CNT_OVERRUN + 4 * i, -1, value);
   for (int p = 0; p < BNQ_SP_N; p++) apb_read(BNQ_REG_CNT_SAT + 4 * p, -1, value);
-  apb_read(BNQ_REG_ERR, allow_late ? ~(1 << BNQ_ERR_LATE) : -1, value);
+  apb_read(BNQ_REG_ERR, -1, value);
   apb_read(BNQ_REG_STATUS, -1, value);
 endtask
 
