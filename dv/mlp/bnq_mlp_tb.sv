@@ -125,6 +125,7 @@ module bnq_mlp_tb;
   int nonzero_corr;
   int inner_corr;
   int hid_clips_model;
+  bit clip_limits = $test$plusargs("CLIP_LIMITS");
 
   initial begin
     clk = 1'b0;
@@ -213,6 +214,61 @@ module bnq_mlp_tb;
       default: return int'($urandom_range(2 * span - 1, 0)) - span;
     endcase
   endfunction
+
+  // OUTPUT LIMITS
+  // Output neuron j sees centre component j through a ReLU. Its bias puts the shifted sum on a
+  // limit of sat12 when the activation is small and past or inside it otherwise, so the outputs
+  // take the values -2049, -2048, 2047 and 2048 and their neighbours.
+  localparam int LimitInShift = 4;
+  localparam int LimitOutShift = 4;
+  localparam int LimitWeightLane = 4;  // tile 1, the centre symbol of a window of 3
+  localparam int LimitOutLane = 12;  // tile 3, the output layer
+  localparam int LimitBiasLane = (BNQ_BIAS_BASE + 12) * 8;  // output layer bias 0
+  localparam int LimitWeight[4] = '{-1, 1, 1, 1};
+  localparam int LimitBias[4] = '{-32768, 32759, -32776, 32736};
+  int limit_below;
+  int limit_low;
+  int limit_high;
+  int limit_above;
+  int limit_clips;
+
+  // The shifted output sum of the limit network, before sat12.
+  function automatic int limit_shifted(input int j, input int x);
+    int q = (x + (1 << (LimitInShift - 1))) >>> LimitInShift;
+    int a = q > 127 ? 127 : q < 0 ? 0 : q;
+    return (LimitWeight[j] * a + LimitBias[j] + (1 << (LimitOutShift - 1))) >>> LimitOutShift;
+  endfunction
+
+  task automatic note_limits(input int centre[4], input int corr[4]);
+    for (int j = 0; j < 4; j++) begin
+      int shifted = limit_shifted(j, centre[j]);
+      int clipped = shifted < -2048 ? -2048 : shifted > 2047 ? 2047 : shifted;
+      if (corr[j] != clipped)
+        fail($sformatf(
+             "limit network output %0d: model gives %0d, the testbench %0d", j, corr[j], clipped));
+      if (shifted < -2048) limit_below++;
+      if (shifted == -2048) limit_low++;
+      if (shifted == 2047) limit_high++;
+      if (shifted > 2047) limit_above++;
+      if (shifted != clipped) limit_clips++;
+    end
+  endtask
+
+  task automatic write_limit_bank(input int bank);
+    int unused;
+    for (int lane = 0; lane < BankLanes; lane++) begin
+      int value = 0;
+      if (lane >= LimitWeightLane && lane < LimitWeightLane + 4)
+        value = 1 << (8 * (lane - LimitWeightLane));
+      if (lane >= LimitOutLane && lane < LimitOutLane + 4)
+        value = (LimitWeight[lane-LimitOutLane] & 255) << (8 * (lane - LimitOutLane));
+      if (lane >= LimitBiasLane && lane < LimitBiasLane + 4)
+        value = LimitBias[lane-LimitBiasLane] & 32'h00ff_ffff;
+      if (lane >= BNQ_BIAS_BASE * 8) value |= $urandom_range(255, 0) << 24;
+      wm_access(1'b1, bank, lane, value, unused);
+      bank_copy[bank][lane] = value;
+    end
+  endtask
 
   // REGISTER PORT
   bit wm_owned;
@@ -430,6 +486,8 @@ module bnq_mlp_tb;
               if (corr[j] != 0) nonzero_corr++;
               if (corr[j] != 0 && corr[j] != 2047 && corr[j] != -2048) inner_corr++;
             end
+            if (clip_limits)
+              note_limits('{win[4*half], win[4*half+1], win[4*half+2], win[4*half+3]}, corr);
             want_sat_in += sat_in;
             want_hid_total += sat_hid;
             want_out_total += sat_out;
@@ -748,36 +806,47 @@ module bnq_mlp_tb;
     dp_rst_n <= 1'b1;
     @(posedge clk);
 
-    // Disabled network, then one, two and three hidden layers at each mode's budget
-    run_epoch(0, 1'b0, 0, 2, 1, 600);
-    for (int rate = 0; rate < 3; rate++) begin
-      for (int nl = 1; nl <= 3; nl++) begin
-        network_epoch(rate, 1'b1, nl, $urandom_range(2, 0), $urandom_range(2, 0), 3, $urandom_range(
-                      2, 0), $urandom_range(1, 0) ? 2047 : 300);
+    if (clip_limits) begin
+      // The limit network in bank 0, run in each mode
+      automatic int shape0 = 3 | (1 << 4) | (4 << 8);
+      automatic int shape1 = (LimitOutShift << 15) | (LimitInShift << 24);
+      shape_reg0[0] = shape0;
+      shape_reg1[0] = shape1;
+      csr_shape0 = shape_pack(shape0, shape1);
+      write_limit_bank(0);
+      for (int rate = 0; rate < 3; rate++) run_epoch(rate, 1'b1, 0, 6, 1, 2047);
+    end else begin
+      // Disabled network, then one, two and three hidden layers at each mode's budget
+      run_epoch(0, 1'b0, 0, 2, 1, 600);
+      for (int rate = 0; rate < 3; rate++) begin
+        for (int nl = 1; nl <= 3; nl++) begin
+          network_epoch(rate, 1'b1, nl, $urandom_range(2, 0), $urandom_range(2, 0), 3,
+                        $urandom_range(2, 0), $urandom_range(1, 0) ? 2047 : 300);
+        end
       end
-    end
 
-    // One bank through a mode change in each direction, no change, disabled and enabled again
-    network_epoch(0, 1'b1, 0, 0, 0, 3, 1, 2047);
-    run_epoch(1, 1'b1, tb_bank, 2, 1, 2047);
-    run_epoch(2, 1'b1, tb_bank, 2, 0, 1000);
-    run_epoch(2, 1'b1, tb_bank, 2, 2, 1000);
-    run_epoch(2, 1'b0, tb_bank, 1, 1, 1000);
-    run_epoch(2, 1'b1, tb_bank, 2, 1, 2047);
-    run_epoch(0, 1'b1, tb_bank, 3, 0, 2047);
+      // One bank through a mode change in each direction, no change, disabled and enabled again
+      network_epoch(0, 1'b1, 0, 0, 0, 3, 1, 2047);
+      run_epoch(1, 1'b1, tb_bank, 2, 1, 2047);
+      run_epoch(2, 1'b1, tb_bank, 2, 0, 1000);
+      run_epoch(2, 1'b1, tb_bank, 2, 2, 1000);
+      run_epoch(2, 1'b0, tb_bank, 1, 1, 1000);
+      run_epoch(2, 1'b1, tb_bank, 2, 1, 2047);
+      run_epoch(0, 1'b1, tb_bank, 3, 0, 2047);
 
-    // Datapath resets in the middle of a reload, with a new network and with the one loaded
-    reset_armed = 1'b1;
-    network_epoch(1, 1'b1, 0, 0, 0, 3, 1, 1000);
-    reset_armed = 1'b1;
-    run_epoch(2, 1'b1, tb_bank, 3, 0, 1000);
-    if (resets_done != 2) fail($sformatf("%0d datapath resets made, expected 2", resets_done));
+      // Datapath resets in the middle of a reload, with a new network and with the one loaded
+      reset_armed = 1'b1;
+      network_epoch(1, 1'b1, 0, 0, 0, 3, 1, 1000);
+      reset_armed = 1'b1;
+      run_epoch(2, 1'b1, tb_bank, 3, 0, 1000);
+      if (resets_done != 2) fail($sformatf("%0d datapath resets made, expected 2", resets_done));
 
-    // Random shapes, full-scale weights and biases first
-    for (int round = 0; round < 4; round++) begin
-      network_epoch($urandom_range(2, 0), $urandom_range(1, 0), 0,
-                    (round == 0) ? 1 : $urandom_range(2, 0), (round == 0) ? 1 : $urandom_range(2, 0
-                    ), 3, $urandom_range(2, 0), 2047);
+      // Random shapes, full-scale weights and biases first
+      for (int round = 0; round < 4; round++) begin
+        network_epoch($urandom_range(2, 0), $urandom_range(1, 0), 0,
+                      (round == 0) ? 1 : $urandom_range(2, 0), (round == 0) ? 1 : $urandom_range(
+                      2, 0), 3, $urandom_range(2, 0), 2047);
+      end
     end
 
     // Close the last segment with a pad and wait for every slot
@@ -796,13 +865,24 @@ module bnq_mlp_tb;
       fail($sformatf("%0d hidden clips reported, expected %0d", got_hid_total, want_hid_total));
     if (got_out_total != want_out_total)
       fail($sformatf("%0d output clips reported, expected %0d", got_out_total, want_out_total));
-    if (symbols_checked == 0 || inner_corr < symbols_checked)
+    if (clip_limits) begin
+      $display("limit outputs: below %0d, at -2048 %0d, at 2047 %0d, above %0d", limit_below,
+               limit_low, limit_high, limit_above);
+      if (limit_below == 0 || limit_low == 0 || limit_high == 0 || limit_above == 0)
+        fail("the limit network missed a side of a limit");
+      if (limit_clips != want_out_total)
+        fail($sformatf(
+             "the model counts %0d output clips, the testbench %0d", want_out_total, limit_clips));
+    end else if (symbols_checked == 0 || inner_corr < symbols_checked) begin
       fail("too few unclipped corrections were checked");
+    end
     $display(
         "slots %0d, live %0d, without correction %0d, symbols %0d, nonzero corrections %0d, reloads %0d",
         out_count, live_slots, nocorr_slots, symbols_checked, nonzero_corr, reloads_seen);
     $display("datapath resets %0d, bank reads during a load %0d", resets_done, reads_in_load);
-    if (reads_in_load == 0) fail("no bank read was made during a load");
+    // The limit network is loaded only three times, so a read during a load is left to the
+    // random seeds there.
+    if (!clip_limits && reads_in_load == 0) fail("no bank read was made during a load");
     $display("corrections neither zero nor clipped %0d; clips: hidden %0d, output %0d", inner_corr,
              want_hid_total, want_out_total);
     if (errors == 0) $display("TEST PASSED");

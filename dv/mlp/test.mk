@@ -1,5 +1,5 @@
 MLP_MODEL_C := $(sort $(wildcard dv/model/bnq_model*.c))
-UNIT_TESTS += mlp_seed1 mlp_seed2 mlp_seed3 mlp_random_start
+UNIT_TESTS += mlp_seed1 mlp_seed2 mlp_seed3 mlp_random_start mlp_clip_limits
 
 mlp_seed1:
 	$(call sim_test,$@,dv/mlp/tb.f,$(MLP_MODEL_C),bnq_mlp_tb,1,,)
@@ -13,3 +13,7 @@ mlp_seed3:
 # Every flop and RAM word of both units starts from a random value.
 mlp_random_start:
 	$(call sim_test,$@,dv/mlp/tb.f,$(MLP_MODEL_C),bnq_mlp_tb,4,,bnq_mlp bnq_mlp_window bnq_mlp_array bnq_mlp_tile bnq_mlp_post bnq_wmem bnq_ram_sp bnq_ram_1r1w)
+
+# Output sums shifted onto, just past and just inside both limits of the output layer.
+mlp_clip_limits:
+	$(call sim_test,$@,dv/mlp/tb.f,$(MLP_MODEL_C),bnq_mlp_tb,5,+CLIP_LIMITS,)
