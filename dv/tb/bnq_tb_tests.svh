@@ -96,6 +96,7 @@ endtask
 
 // QPSK END TO END
 task automatic test_e2e(input int mode);
+  /*verilator no_inline_task*/
   settings_t s = default_settings(mode, 3);
   int shape_a = make_shape0(3, 1, 8, 4, 4);
   int shape_b = make_shape0(5, 1, 12, 4, 4);
@@ -139,6 +140,7 @@ endtask
 
 // QAM WITH RDE, DD AND THE DECISION-AIDED DETECTOR
 task automatic test_qam(input int format, input int mode);
+  /*verilator no_inline_task*/
   settings_t s = default_settings(mode, 9);
   int dec_shift = format == BNQ_FMT_QAM16 ? 6 : 5;
   int shape0 = make_shape0(3, 1, 8, 4, 4);
@@ -168,6 +170,7 @@ endtask
 
 // FULL RATE
 task automatic test_sustain();
+  /*verilator no_inline_task*/
   settings_t s = default_settings(BNQ_RATE_4, 15);
   int shape0 = find_shape(ShapeAtBudget, 384);
   load_bank(1, shape0, small_shape1(0), 4, 64, 1'b0, 1'b0);
@@ -184,6 +187,7 @@ endtask
 
 // COMMITS UNDER TRAFFIC
 task automatic test_commit();
+  /*verilator no_inline_task*/
   settings_t s = default_settings(BNQ_RATE_1, 7);
   int shape0 = find_shape(ShapeAtBudget, 384);
   int value;
@@ -272,6 +276,7 @@ endtask
 
 // MLP BUDGET
 task automatic test_budget();
+  /*verilator no_inline_task*/
   settings_t s = default_settings(BNQ_RATE_4, 7);
   int kinds[4] = '{ShapeAtBudget, ShapeWeightOver, ShapeTileOver, ShapeOddAtBudget};
   string names[4] = '{"at budget", "one weight over", "one tile over", "odd width at budget"};
@@ -320,6 +325,7 @@ endtask
 
 // SATURATION
 task automatic test_saturation();
+  /*verilator no_inline_task*/
   settings_t s = default_settings(BNQ_RATE_4, 15);
   int shape0 = make_shape0(3, 2, 8, 8, 4);
   string names[BNQ_SP_N] = '{
@@ -368,6 +374,7 @@ endtask
 
 // RESETS
 task automatic test_resets();
+  /*verilator no_inline_task*/
   settings_t s = default_settings(BNQ_RATE_2, 7);
   int shape_a = make_shape0(3, 1, 8, 4, 4);
   int shape_b = make_shape0(5, 1, 8, 4, 4);
@@ -426,6 +433,7 @@ endtask
 
 // DRAIN AFTER TLAST
 task automatic test_drain();
+  /*verilator no_inline_task*/
   settings_t s = default_settings(BNQ_RATE_1, 15);
   s.cpr = (s.cpr & ~32'h70) | (7 << 4);
   start_engine(s);
@@ -445,6 +453,7 @@ endtask
 
 // SOURCE BELOW THE MINIMUM RATE
 task automatic test_late();
+  /*verilator no_inline_task*/
   settings_t s = default_settings(BNQ_RATE_4, 15);
   start_engine(s);
   allow_late = 1'b1;
@@ -467,6 +476,7 @@ endtask
 
 // SHADOW WRITES AFTER AN ACCEPTED COMMIT
 task automatic test_review_shadow();
+  /*verilator no_inline_task*/
   settings_t s = default_settings(BNQ_RATE_1, 7);
   int shape0 = find_shape(ShapeAtBudget, 1536);
   int value;
@@ -502,6 +512,7 @@ endtask
 
 // DATAPATH RESET DURING A BANK SWAP
 task automatic test_review_dp_reset();
+  /*verilator no_inline_task*/
   settings_t s = default_settings(BNQ_RATE_2, 7);
   int shape_a = make_shape0(3, 1, 8, 4, 4);
   int shape_b = make_shape0(3, 1, 12, 4, 4);
@@ -533,6 +544,7 @@ endtask
 
 // RATE CHANGE FROM AN OVERRUNNING SOURCE
 task automatic test_review_replace();
+  /*verilator no_inline_task*/
   settings_t s = default_settings(BNQ_RATE_1, 7);
   int value;
   start_engine(s);
@@ -560,6 +572,7 @@ endtask
 
 // BACK-TO-BACK STREAMS
 task automatic test_review_streams();
+  /*verilator no_inline_task*/
   settings_t s = default_settings(BNQ_RATE_4, 15);
   s.cpr = (s.cpr & ~32'h70) | (7 << 4);
   start_engine(s);

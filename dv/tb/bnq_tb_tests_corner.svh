@@ -141,6 +141,7 @@ endtask
 // Every window code lands at a frame start under traffic, with the phase
 // count and the restart varied along.
 task automatic test_corner_bps(input int mode);
+  /*verilator no_inline_task*/
   settings_t s = with_bps(default_settings(mode, 7), 0, 0);
   start_engine(s);
   fork
@@ -216,6 +217,7 @@ endtask
 // With a full-scale XY tap the rebuilt YX tap is the negated -2048, which
 // clamps to 2047.
 task automatic test_corner_sing(input int mode, input bit clamp);
+  /*verilator no_inline_task*/
   settings_t s = default_settings(mode, 15);
   int same_beats = (64 - 16 / symbols_per_clock(mode)) * symbols_per_clock(mode) / 4;
   int value;
@@ -281,6 +283,7 @@ typedef struct {
 } phase_step_t;
 
 task automatic test_corner_slip(input int mode);
+  /*verilator no_inline_task*/
   settings_t s = default_settings(mode, 7);
   phase_step_t steps[$];
   int landing[$];
@@ -394,6 +397,7 @@ typedef struct {
 } mode_change_t;
 
 task automatic test_corner_modes();
+  /*verilator no_inline_task*/
   settings_t s = default_settings(BNQ_RATE_4, 7);
   mode_change_t changes[$];
   int active = 0;
@@ -477,6 +481,7 @@ task automatic refuse_range(input int addr, input int bad, input int good, input
 endtask
 
 task automatic test_corner_budget();
+  /*verilator no_inline_task*/
   settings_t s = default_settings(BNQ_RATE_4, 7);
   int kinds[3] = '{CornerAtBudget, CornerCostOver, CornerWeightOver};
   string names[3] = '{"at budget", "cost over", "weights over"};
@@ -566,6 +571,7 @@ endtask
 
 // FULL-SCALE INPUT
 task automatic test_corner_saturation(input int mode);
+  /*verilator no_inline_task*/
   settings_t s = default_settings(mode, 15);
   int shape0 = make_shape0(3, 2, 8, 8, 4);
   string names[BNQ_SP_N] = '{
@@ -614,6 +620,7 @@ endtask
 // The weight load is found through the bound coverage net, which only times
 // the reset and is never checked.
 task automatic test_corner_dp_reset();
+  /*verilator no_inline_task*/
   settings_t s = default_settings(BNQ_RATE_2, 7);
   int idle_max = apb_idle_max;
   int active = 1;
@@ -689,6 +696,7 @@ task automatic expect_one_drop(input string part);
 endtask
 
 task automatic test_corner_replace();
+  /*verilator no_inline_task*/
   settings_t s = default_settings(BNQ_RATE_1, 7);
   int value;
   longint start;

@@ -48,6 +48,7 @@ endtask
 // random points of the stream. The first reset is released during its drain,
 // the others after it.
 task automatic test_counter_dp_reset();
+  /*verilator no_inline_task*/
   int mode = $urandom_range(2, 0);
   settings_t s = default_settings(mode, 15);
   int shape0 = make_shape0(3, 2, 8, 8, 4);
@@ -91,6 +92,7 @@ endtask
 // far too large and the largest step, so those last slots also clip their
 // errors and clamp their taps.
 task automatic test_counter_epoch();
+  /*verilator no_inline_task*/
   int mode = $urandom_range(2, 0);
   settings_t s = default_settings(mode, 9);
   int dd_seen = 0;

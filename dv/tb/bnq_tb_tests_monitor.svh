@@ -127,6 +127,7 @@ endfunction
 // write under traffic and an epoch change that changes the slicing unit
 // mid-block; the last has a datapath reset mid-block as well.
 task automatic test_mon_estimates();
+  /*verilator no_inline_task*/
   settings_t s;
   int value;
   mon_map_checks();
@@ -257,6 +258,7 @@ endtask
 // loop running, a second SNAP while armed, SNAP then a datapath reset, SNAP
 // with no traffic, and rst_n.
 task automatic test_mon_snapshot();
+  /*verilator no_inline_task*/
   settings_t s = default_settings(BNQ_RATE_2, 9);
   s.nco_f0 = 24'hFFF3A1;
   s.cpr = (s.cpr & ~(32'h1F << 20)) | (12 << 20);
@@ -364,6 +366,7 @@ endtask
 // clamps cannot be driven: with legal settings and E > 0, R stays between
 // about -3600 and 9316, which keeps the SNR between about -10800 and 28057.
 task automatic test_mon_mode1();
+  /*verilator no_inline_task*/
   settings_t s = mon_settings(BNQ_FMT_QPSK, BNQ_RATE_1);
   int value;
 

@@ -7,6 +7,7 @@ localparam int PauseBeatsBefore = 64;
 localparam int PauseBeatsAfter = 200;
 
 task automatic test_pause();
+  /*verilator no_inline_task*/
   settings_t s = default_settings(BNQ_RATE_4, 15);
   int total = PauseBeatsBefore + PauseBeatsAfter;
   int value;

@@ -86,6 +86,7 @@ task automatic dp_reset_again_case(input again_case_t c, input int phase);
 endtask
 
 task automatic test_dp_reset_again(input int mode);
+  /*verilator no_inline_task*/
   settings_t s = default_settings(mode, 7);
   int shape0 = make_shape0(3, 1, 8, 4, 4);
   int idle_max = apb_idle_max;
@@ -183,6 +184,7 @@ task automatic seg_driver(input int cases);
 endtask
 
 task automatic test_dp_reset_seg(input int mode);
+  /*verilator no_inline_task*/
   settings_t s = with_bps(default_settings(mode, 15), 2, 7);
   int shape0 = make_shape0(9, 1, 4, 4, 4);
   int counts[6] = '{1, 2, 3, 8, 15, 16};

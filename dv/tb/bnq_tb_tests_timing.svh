@@ -124,6 +124,7 @@ endtask
 // and without ENABLE and traffic. Each case runs once with a read in the
 // cycle before the fall and once with a read in the cycle of the fall.
 task automatic test_dp_status();
+  /*verilator no_inline_task*/
   settings_t s = default_settings(BNQ_RATE_4, 7);
   int delays[6] = '{10, 200, 256, 257, 258, 300};
   int idle_max = apb_idle_max;
@@ -174,6 +175,7 @@ endtask
 // every beat must leave at L, then four frames with one more idle cycle after
 // every sixteenth beat, whose late beats must match CNT_LATE and ERR.LATE.
 task automatic test_min_rate(input int mode);
+  /*verilator no_inline_task*/
   settings_t s = with_bps(default_settings(mode, 15), 2, 7);
   int idle_max = apb_idle_max;
   int late_at_minimum;
@@ -266,6 +268,7 @@ endtask
 // of the source bound and no beat may be late. The second has one more cycle
 // in every gap, which makes the h beats before each gap late.
 task automatic test_burst_bound(input int mode, input int window, input int bursts);
+  /*verilator no_inline_task*/
   settings_t s = with_bps(default_settings(mode, 15), 2, window / 8 - 1);
   int steps = mode == BNQ_RATE_1 ? 4 : mode == BNQ_RATE_2 ? 2 : 1;
   int ahead = window / 8 + 2;
@@ -298,6 +301,7 @@ endtask
 // Bursts of 32 beats at the mode rate with 97 cycles between them. The h =
 // 10 beats before each gap are late, 80 of 256.
 task automatic test_min_rate_burst();
+  /*verilator no_inline_task*/
   settings_t s = with_bps(default_settings(BNQ_RATE_4, 15), 2, 7);
   int idle_max = apb_idle_max;
   int want;
@@ -342,6 +346,7 @@ always @(negedge clk)
 // one pad between the streams, and no beat of the first stream is late. The
 // first beats of the second stream wait for their own window in both passes.
 task automatic test_stream_tail();
+  /*verilator no_inline_task*/
   settings_t s = with_bps(default_settings(BNQ_RATE_4, 15), 2, 7);
   int value;
   int tail[2];

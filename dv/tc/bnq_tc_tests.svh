@@ -403,6 +403,7 @@ endtask
 
 // AXI: EVERY BURST TYPE AGAINST THE MEMORY MODEL
 task automatic test_axi_bursts();
+  /*verilator no_inline_task*/
   bit [63:0] data;
   int resp;
   init_memories();
@@ -444,6 +445,7 @@ endtask
 
 // AXI: A READ RIGHT BEHIND A WRITE OF THE SAME WORD
 task automatic test_axi_raw();
+  /*verilator no_inline_task*/
   bit [63:0] data;
   int resp;
   bit [255:0] words[$];
@@ -485,6 +487,7 @@ task automatic clear_counts();
 endtask
 
 task automatic test_axi_errors();
+  /*verilator no_inline_task*/
   int want_b[4];
   int want_r[4];
   int value;
@@ -560,6 +563,7 @@ endtask
 localparam int RateSlack = 16;
 
 task automatic test_axi_rate();
+  /*verilator no_inline_task*/
   longint write_cycles;
   longint read_cycles;
   full_rate_axi();
@@ -601,6 +605,7 @@ endtask
 
 // PLAYBACK AND CAPTURE
 task automatic test_play(input int rate);
+  /*verilator no_inline_task*/
   int len = rate == BNQ_RATE_4 ? 1024 : 200;
   int loops = 3;
   int total = len * loops;
@@ -666,6 +671,7 @@ localparam int CmpLen = 256;
 localparam int CmpSkip = 256;  // a window of 64 beats
 
 task automatic test_cmp_clean();
+  /*verilator no_inline_task*/
   int loops = 2;
   int win = CmpSkip / 4;
   int rx, ry, sw;
@@ -697,6 +703,7 @@ task automatic test_cmp_clean();
 endtask
 
 task automatic test_cmp_rot();
+  /*verilator no_inline_task*/
   int base_x, base_y, base_swap;
   full_rate_axi();
   load_capture(128, 20.0, -1, 0.0, 0.0);
@@ -731,6 +738,7 @@ endtask
 
 // a quarter turn of carrier phase over each pass, so each pass starts a quadrant on
 task automatic test_cmp_loop();
+  /*verilator no_inline_task*/
   int loops = 4;
   full_rate_axi();
   load_capture(CmpLen, 20.0, -1, 0.0, 0.25);
@@ -748,6 +756,7 @@ endtask
 
 // a carrier phase step mid-pass that the BPS unwraps a quadrant the wrong way
 task automatic test_cmp_slip();
+  /*verilator no_inline_task*/
   int loops = 2;
   full_rate_axi();
   load_capture(CmpLen, 25.0, CmpLen / 2, 0.2, 0.0);
@@ -813,6 +822,7 @@ task automatic aborted_run();
 endtask
 
 task automatic test_rst(input int kind, input int rate = BNQ_RATE_4);
+  /*verilator no_inline_task*/
   longint ended;
   int value;
   late_slack = 20000;
@@ -900,6 +910,7 @@ task automatic expect_refused(input string what);
 endtask
 
 task automatic test_regs();
+  /*verilator no_inline_task*/
   int value;
   read_all_regs();
 
@@ -987,6 +998,7 @@ endtask
 // own and both at once, then a refused and an accepted start timed by
 // REFUSED and RUNNING.
 task automatic test_regs_timed();
+  /*verilator no_inline_task*/
   longint w_cycle;
   read_all_regs();
   timed_write(BNQ_TC_REG_CTRL, BNQ_TC_REG_CTRL, 64'(ctrl_value(1'b0, 1'b1, 1'b0, 9)), 8'h0F, w_cycle);
@@ -1016,6 +1028,7 @@ endtask
 
 // RANDOM INITIAL STATE
 task automatic test_random_start();
+  /*verilator no_inline_task*/
   full_rate_axi();
   load_capture(256, 20.0, -1, 0.0, 0.0);
   load_reference(256, 0, 0, 0, 0, 0, 16);
@@ -1067,6 +1080,7 @@ localparam int PaceLen = 128;
 localparam int PaceLoops = 2;
 
 task automatic test_pace(input int first_rate, input int second_rate);
+  /*verilator no_inline_task*/
   int total = PaceLen * PaceLoops;
   full_rate_axi();
   load_capture(PaceLen, 20.0, -1, 0.0, 0.0);
@@ -1113,6 +1127,7 @@ endtask
 
 // Two commits that keep the rate land on the first beats of passes 2 and 3.
 task automatic test_commit_keep();
+  /*verilator no_inline_task*/
   int loops = 3;
   int rate = BNQ_RATE_2;
   int gap = rate_gap(rate);
@@ -1177,6 +1192,7 @@ endfunction
 
 // A commit with another rate lands on the first beat of pass 2 and aborts the run.
 task automatic test_commit_rate();
+  /*verilator no_inline_task*/
   int loops = 3;
   int win = 16;
   int from_rate[2] = '{BNQ_RATE_4, BNQ_RATE_2};
@@ -1228,6 +1244,7 @@ endtask
 
 // A commit pending at the start lands on the first played beat.
 task automatic test_commit_pending();
+  /*verilator no_inline_task*/
   int len = 64;
   int played;
   int value;
@@ -1288,6 +1305,7 @@ endtask
 localparam int HoldTimeout = 2000;
 
 task automatic test_axi_hold_w();
+  /*verilator no_inline_task*/
   bit [255:0] words[$];
   for (int i = 0; i < 128; i++) words.push_back({8{$urandom}});
   full_rate_axi();
@@ -1353,6 +1371,7 @@ endtask
 // The reads of a round follow its writes once these are answered, because
 // the order of a read and a write of one word that overlap in time is open.
 task automatic test_axi_wrap();
+  /*verilator no_inline_task*/
   int count = 0;
   int rd_addr[$];
   int rd_len[$];
@@ -1398,6 +1417,7 @@ endtask
 
 // AXI: STROBES OUTSIDE A NARROW BEAT'S LANES
 task automatic test_axi_strobes();
+  /*verilator no_inline_task*/
   int value;
   init_memories();
   for (int i = 0; i < 80; i++) begin
@@ -1585,6 +1605,7 @@ endtask
 // An edit of a correctly decided symbol adds one error per pass, and an edit
 // of a wrongly decided one removes at most one.
 task automatic test_cmp_qam(input int fmt, input int rate, input real snr_db);
+  /*verilator no_inline_task*/
   int count = 4 * CmpQamLoops * (CmpQamLen - CmpQamWindow);
   int turn[2] = '{1, 2};
   int base_x, base_y, base_swap;
