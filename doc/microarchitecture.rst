@@ -321,6 +321,12 @@ the wait state clears the results as the start would have. An abort that
 follows the end of the run (a cause up to the cycle of ``tc_cap_done``, seen
 by ``bnq_tc_cap`` up to one cycle later) keeps them.
 
+The units clear their results at ``tc_run_start``, or at the abort in the wait
+state, and the cleared values show one cycle later. ``bnq_tc_ctrl`` therefore
+reads the lock fields, ``FULL`` and the counters as 0 from a flag that is set
+in the cycle after the accepted start and falls one cycle after the wait
+state ends. The old results never show between the start and the clear.
+
 With ``COMPARE`` set, the reference reader runs ahead of the output beats
 through a four-entry queue of level indices, so the one-port memory keeps up
 with one beat a clock across the pass wrap. ``bnq_tc_cmp`` registers the beat

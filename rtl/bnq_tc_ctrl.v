@@ -267,8 +267,20 @@ module bnq_tc_ctrl (
   assign tc_capt_busy = tc_running && (tc_capture || tc_compare);
 
   // READ VIEW
-  // The results of the last run read as cleared until the new run takes the memories over.
-  wire tc_cleared = tc_state_q == STATE_WAIT;
+  // The results of the last run read as cleared from the accepted start through the cycle after
+  // the wait state. Hold the mask that one cycle longer, because the capture unit clears them at
+  // tc_run_start or at an abort in the wait state, and they read 0 only in the cycle after.
+  reg tc_cleared_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tc_cleared_q <= 1'b0;
+    end else begin
+      tc_cleared_q <= tc_start || (tc_state_q == STATE_WAIT);
+    end
+  end
+
+  wire tc_cleared = tc_cleared_q;
   wire [REG_W-1:0] tc_status;
 
   assign tc_status[BNQ_TC_STATUS_RUNNING] = tc_running;

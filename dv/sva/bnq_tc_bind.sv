@@ -53,7 +53,19 @@ bind bnq_tc_ctrl bnq_tc_ctrl_chk u_chk (
     .tc_compare      (tc_compare),
     .tc_skip         (tc_skip),
     .tc_slice_shift  (tc_slice_shift),
-    .tc_slice_fmt    (tc_slice_fmt)
+    .tc_slice_fmt    (tc_slice_fmt),
+    .tc_err_x        (tc_err_x),
+    .tc_err_y        (tc_err_y),
+    .tc_count        (tc_count),
+    .tc_capt         (tc_capt),
+    .tc_rot_x        (tc_rot_x),
+    .tc_rot_y        (tc_rot_y),
+    .tc_swap         (tc_swap),
+    .tc_status       (tc_status),
+    .tc_err_x_view   (tc_err_x_view),
+    .tc_err_y_view   (tc_err_y_view),
+    .tc_count_view   (tc_count_view),
+    .tc_capt_view    (tc_capt_view)
 );
 
 bind bnq_tc_play bnq_tc_play_chk u_chk (

@@ -18,7 +18,19 @@ module bnq_tc_ctrl_chk (
     input logic        tc_compare,
     input logic [15:0] tc_skip,
     input logic [ 3:0] tc_slice_shift,
-    input logic [ 1:0] tc_slice_fmt
+    input logic [ 1:0] tc_slice_fmt,
+    input logic [31:0] tc_err_x,
+    input logic [31:0] tc_err_y,
+    input logic [31:0] tc_count,
+    input logic [31:0] tc_capt,
+    input logic [ 1:0] tc_rot_x,
+    input logic [ 1:0] tc_rot_y,
+    input logic        tc_swap,
+    input logic [31:0] tc_status,
+    input logic [31:0] tc_err_x_view,
+    input logic [31:0] tc_err_y_view,
+    input logic [31:0] tc_count_view,
+    input logic [31:0] tc_capt_view
 );
 
   // Cycles from an abort to the fall of RUNNING.
@@ -127,6 +139,34 @@ module bnq_tc_ctrl_chk (
       $past(rst_n) && !tc_rate_change_q && $past(tc_rate_change_q) |->
       tc_play_busy && !$past(tc_play_busy))
   else $error("bnq_tc_ctrl: RATE_CHANGE cleared other than by an accepted start");
+
+  // RESULTS AFTER A START
+  // The lock fields and the counters read 0 from an accepted start until the results of the
+  // capture unit have read 0 once. They move only on a lock or a counted beat, so a value after
+  // that belongs to the new run.
+  logic busy_q;
+  logic results_fresh_q;  // the results read 0 since the accepted start
+
+  wire started = tc_play_busy && !busy_q;
+  wire results_zero = {tc_err_x, tc_err_y, tc_count, tc_capt, tc_rot_x, tc_rot_y, tc_swap} == '0;
+  wire view_zero = {tc_err_x_view, tc_err_y_view, tc_count_view, tc_capt_view, tc_status[12:8]} ==
+      '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q          <= 1'b0;
+      results_fresh_q <= 1'b0;
+    end else begin
+      busy_q          <= tc_play_busy;
+      results_fresh_q <= (results_fresh_q && !started) || results_zero;
+    end
+  end
+
+  a_start_results_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tc_play_busy && (started || !results_fresh_q) |-> view_zero)
+  else $error("bnq_tc_ctrl: results of the run before read after a start (status 0x%08h)",
+              tc_status);
 
   a_start_clears :
   assert property (@(posedge clk) disable iff (!rst_n)

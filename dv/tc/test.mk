@@ -100,8 +100,6 @@ tc_rst_abort_m1:
 	$(call sim_test,$@,$(TC_F),$(TC_C),bnq_tc_tb,136,+TEST=rst_abort_m1 $(TC_PLUSARGS),)
 
 # The start after the aborted runs under a timed read of TC_STATUS, whose lock fields must stay clear.
-# The lock of the aborted run shows again two cycles after the start.
-KNOWN_FAIL += tc_restart_abort_m1 tc_restart_dp
 
 tc_restart_abort_m1:
 	$(call sim_test,$@,$(TC_F),$(TC_C),bnq_tc_tb,136,+TEST=rst_abort_m1 +TIMED_RESTART $(TC_PLUSARGS),)

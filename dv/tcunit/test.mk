@@ -11,9 +11,7 @@ tcunit_random_start:
 	$(call sim_test,$@,dv/tcunit/tb.f,,bnq_tcunit_tb,3,,bnq_tc_ctrl bnq_tc_play bnq_tc_cap bnq_tc_cmp bnq_ram_sp)
 
 # A start after an aborted compare run, with the lock and the counters read in every cycle until
-# the new run's first output beat leaves. The counts of the aborted run show again two cycles after
-# the start.
-KNOWN_FAIL += tcunit_restart
+# the new run's first output beat leaves.
 
 tcunit_restart:
 	$(call sim_test,$@,dv/tcunit/tb.f,,bnq_tcunit_tb,4,+RESTART_AFTER_ABORT,)
