@@ -24,10 +24,14 @@ Findings of the first review
        and the last held slots never leave at the end of a playback.
      - high
      - Look-ahead is sized per mode. A release buffer sends every beat exactly
-       L = 128 cycles after its input beat for any source above a stated
-       minimum rate, and counts a late beat. ``tlast`` drains the windows.
-     - ``tb_e2e_m4``, ``tb_e2e_m2`` and ``tb_e2e_m1`` (random gaps down to the
-       minimum rate, every beat checked at exactly L), ``tb_late``, ``tb_drain``
+       L = 128 cycles after its input beat for any source that delivers each
+       beat's look-ahead within a stated bound, and counts a late beat.
+       ``tlast`` drains the windows.
+     - ``tb_e2e_m4``, ``tb_e2e_m2`` and ``tb_e2e_m1`` (random gaps, every beat
+       checked at exactly L), ``tb_burst_bound_m4``, ``tb_burst_bound_m2``,
+       ``tb_burst_bound_m1`` and ``tb_burst_bound_n32`` (bursts at the bound
+       and one cycle past it), ``tb_min_rate_burst``, ``tb_stream_tail``,
+       ``tb_late``, ``tb_drain``
    * - Mode 4, W = 3, hidden widths 12 and 15: 384 weights, exactly at budget,
        but 25 tiles (400 MACs) in the 4x4 mapping, so the commit is refused.
      - high

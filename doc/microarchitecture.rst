@@ -214,8 +214,8 @@ machine idle in its next state, and ``csr_input_open_next`` from
 ``CTRL.DP_RESET`` clear after the write of the current cycle. Ready is
 therefore high exactly when ``CTRL.ENABLE`` and ``drain_dp_rst_n`` are high
 and ``drain_hold`` is low, in the same cycles as a decode of those flops
-would give, and never while ``bnq_in`` is in reset. ``bnq_in`` takes it as an
-input and uses its reset only on its own flops.
+would give, and never while ``bnq_in`` is in reset. ``bnq_in`` takes it as
+``drain_ready`` and uses its reset only on its own flops.
 
 ``bnq_csr_epoch`` shows the hold as ``STATUS.DP_RESET``. A flag is set by the
 write that sets ``CTRL.DP_RESET`` and cleared in the first cycle with
