@@ -137,13 +137,11 @@ module bnq_adapt_tb;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  bit stop_on_fail = $test$plusargs("STOP_ON_FAIL");
-
   task automatic fail(input string message);
     errors++;
     if (reports < MaxReports) $error("cycle %0d: %s", cycle, message);
     reports++;
-    if (stop_on_fail) $fatal(1, "stopped at the first failed check");
+    if ($test$plusargs("STOP_ON_FAIL")) $fatal(1, "stopped at the first failed check");
   endtask
 
   // EXPECTED SLOTS
