@@ -12,35 +12,7 @@ module bnq_gate_tc_reset_tb;
 
   `include "bnq_tc_ports.svh"
 
-  initial begin
-    s_axis_tvalid = 1'b0;
-    s_axis_tdata = '0;
-    s_axis_tuser = '0;
-    s_axis_tlast = 1'b0;
-    psel = 1'b0;
-    penable = 1'b0;
-    pwrite = 1'b0;
-    paddr = '0;
-    pwdata = '0;
-    s_axi_awid = '0;
-    s_axi_awaddr = '0;
-    s_axi_awlen = '0;
-    s_axi_awsize = '0;
-    s_axi_awburst = '0;
-    s_axi_awvalid = 1'b0;
-    s_axi_wdata = '0;
-    s_axi_wstrb = '0;
-    s_axi_wlast = 1'b0;
-    s_axi_wvalid = 1'b0;
-    s_axi_bready = 1'b0;
-    s_axi_arid = '0;
-    s_axi_araddr = '0;
-    s_axi_arlen = '0;
-    s_axi_arsize = '0;
-    s_axi_arburst = '0;
-    s_axi_arvalid = 1'b0;
-    s_axi_rready = 1'b0;
-  end
+  initial ports_idle();
 
   always #1.25 clk = ~clk;
 

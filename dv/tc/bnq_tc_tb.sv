@@ -913,33 +913,7 @@ module bnq_tc_tb;
   end
 
   initial begin
-    s_axis_tvalid = 1'b0;
-    s_axis_tdata = '0;
-    s_axis_tuser = 1'b0;
-    s_axis_tlast = 1'b0;
-    psel = 1'b0;
-    penable = 1'b0;
-    pwrite = 1'b0;
-    paddr = '0;
-    pwdata = '0;
-    s_axi_awvalid = 1'b0;
-    s_axi_wvalid = 1'b0;
-    s_axi_arvalid = 1'b0;
-    s_axi_awid = '0;
-    s_axi_awaddr = '0;
-    s_axi_awlen = '0;
-    s_axi_awsize = '0;
-    s_axi_awburst = '0;
-    s_axi_wdata = '0;
-    s_axi_wstrb = '0;
-    s_axi_wlast = 1'b0;
-    s_axi_arid = '0;
-    s_axi_araddr = '0;
-    s_axi_arlen = '0;
-    s_axi_arsize = '0;
-    s_axi_arburst = '0;
-    s_axi_bready = 1'b0;
-    s_axi_rready = 1'b0;
+    ports_idle();
     cycle = 0;
     last_activity = 0;
     first_aw_cycle = -1;
