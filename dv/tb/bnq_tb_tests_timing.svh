@@ -224,7 +224,7 @@ endtask
 // within B - (h-j) 4/S cycles. It is exact only for a stream of one segment
 // whose beats are at least 4/S cycles apart, as in the tests below.
 function automatic int rule_late(input int mode, input int window);
-  int steps = mode == BNQ_RATE_1 ? 4 : mode == BNQ_RATE_2 ? 2 : 1;
+  int steps = mode_gap(mode) + 1;  // slots of a beat
   int ahead = window / 8 + 2;
   int bound = 53 - mode;
   int beats = rule_arrival.size();
@@ -270,7 +270,7 @@ endtask
 task automatic test_burst_bound(input int mode, input int window, input int bursts);
   /*verilator no_inline_task*/
   settings_t s = with_bps(default_settings(mode, 15), 2, window / 8 - 1);
-  int steps = mode == BNQ_RATE_1 ? 4 : mode == BNQ_RATE_2 ? 2 : 1;
+  int steps = mode_gap(mode) + 1;  // slots of a beat
   int ahead = window / 8 + 2;
   int gap = 53 - mode - (ahead - 1) * steps;
   int want;
