@@ -23,6 +23,15 @@ SIM_STOP = $(if $(filter 1,$(STOP_ON_FAIL)),--stop-after-errors 1)
 SIM_RUN = poppy sim --timescale 1ns/1ps $(SIM_THREADS) $(SIM_STOP) $(SIM_FLAGS) -f $(1) $(2) --top $(3) --seed $(4) \
 	$(if $(strip $(6)),--two-state=random:$(4) $(addprefix --two-state-module ,$(6))) $(5)
 
+# A testbench can also be built once into a program of two-state simulation, which each of its
+# tests then runs with its own seed and plusargs. The C sources come compiled, as objects.
+# $(call SIM_BUILD,file list,C objects,top,folder,build jobs)
+SIM_BUILD = poppy verilate --main --exe --build -j $(5) --timing --timescale 1ns/1ps --assert \
+	-Wno-fatal -Wno-lint -Wno-style -CFLAGS -DVL_USER_FINISH --top-module $(3) -f $(1) \
+	$(abspath dv/tb/bnq_tb_finish.cpp) $(abspath $(2)) -LDFLAGS -lm -Mdir $(4) -o v$(3)
+# $(call SIM_EXEC,program,seed,plusargs)
+SIM_EXEC = $(1) +verilator+seed+$(2) +verilator+quiet $(3)
+
 # Netlists run without the cells' timing paths and checks, with zero delay.
 GATE_SIM_FLAGS = -nospecify
 
