@@ -71,8 +71,10 @@ PY
     echo "$id unbuilt"; return
   fi
   # The test ends at its first failed check. A killed row then costs only the time to that check.
+  # Each row compiles its own four-state run, which is cheaper than building a copy's program.
   start=$(date +%s)
-  if make -C "$copy" --no-print-directory "$test" TEST_DIR=build/test STOP_ON_FAIL=1 >"$copy/run.log" 2>&1; then
+  if make -C "$copy" --no-print-directory "$test" TEST_DIR=build/test STOP_ON_FAIL=1 SIM_MODE=four_state \
+    >"$copy/run.log" 2>&1; then
     echo "$id survived $test $(($(date +%s) - start)) s"
   elif grep -q "^$test: exit 124," "$copy/run.log"; then
     # A wall-clock time-out is no kill. The testbench's own cycle watchdog fails the run normally.

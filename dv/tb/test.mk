@@ -1,6 +1,13 @@
 TB_F := dv/tb/tb.f
 TB_C := $(sort $(wildcard dv/model/bnq_model*.c)) dv/tb/bnq_tb_source.c
 
+# PROGRAM
+SIM_PROGRAMS += $(TB_F)
+TB_PROGRAM := $(call sim_program,$(TB_F),bnq_tb)
+
+$(TB_PROGRAM): $(SIM_SOURCES) $(TB_F) $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tb/*.c)
+	$(call sim_program_build,$(TB_F),bnq_tb,$(TB_C))
+
 TOP_TESTS += tb_e2e_m4 tb_e2e_m2 tb_e2e_m1 tb_qam16 tb_qam64 tb_sustain tb_commit tb_budget tb_saturation \
 	tb_resets tb_drain tb_late tb_review_shadow tb_review_dp_reset tb_review_replace \
 	tb_review_streams tb_random_start tb_verilator tb_verilator_dp_reset
@@ -71,3 +78,8 @@ tb_verilator_dp_reset: cov_build_tb
 
 # Further top-level tests, one fragment per test group.
 include $(sort $(wildcard dv/tb/tests_*.mk))
+
+# Every test of this testbench but the random start and Verilator runs takes the program.
+ifeq ($(SIM_MODE),program)
+$(filter-out tb_random_start tb_verilator%,$(filter tb_%,$(TOP_TESTS))): $(TB_PROGRAM)
+endif

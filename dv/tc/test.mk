@@ -3,6 +3,13 @@ TC_F := dv/tc/tb.f
 TC_PLUSARGS ?=
 TC_C := $(sort $(wildcard dv/model/bnq_model*.c)) dv/model/bnq_channel.c dv/tc/bnq_tc_source.c
 
+# PROGRAM
+SIM_PROGRAMS += $(TC_F)
+TC_PROGRAM := $(call sim_program,$(TC_F),bnq_tc_tb)
+
+$(TC_PROGRAM): $(SIM_SOURCES) $(TC_F) $(wildcard dv/tc/*.sv dv/tc/*.svh dv/tc/*.c)
+	$(call sim_program_build,$(TC_F),bnq_tc_tb,$(TC_C))
+
 TOP_TESTS += tc_axi_bursts tc_axi_raw tc_axi_errors tc_axi_rate tc_play_m4 tc_play_m2 tc_play_m1 tc_cmp_clean \
 	tc_cmp_rot tc_cmp_loop tc_cmp_slip tc_rst_n tc_rst_dp tc_rst_enable tc_rst_abort tc_rst_abort_m2 \
 	tc_rst_abort_m1 tc_regs tc_regs_timed tc_random_start tc_axi_hold_w tc_axi_wrap tc_axi_strobes \
@@ -126,3 +133,8 @@ tc_cmp_16qam:
 
 tc_cmp_64qam:
 	$(call sim_test,$@,$(TC_F),$(TC_C),bnq_tc_tb,172,+TEST=cmp_64qam $(TC_PLUSARGS),)
+
+# Every test of this testbench but the random start takes the program.
+ifeq ($(SIM_MODE),program)
+$(filter-out tc_random_start,$(filter tc_%,$(TOP_TESTS))): $(TC_PROGRAM)
+endif
