@@ -22,7 +22,7 @@ COV_SOURCES = $(wildcard rtl/*.v rtl/*.f rtl/include/* rtl/macro/* dv/sva/* dv/m
 # Each run is test name in the suite, TEST plusarg and seed, as in the simulator runs of the
 # same tests, longest first. A test with several seeds runs here with its first, and the random
 # start tests and those listed as known-fail are left out.
-COV_TB_RUNS := tb_budget:budget:41 tb_sustain:sustain:21 tb_commit:commit:31 tb_e2e_m1:e2e_m1:13 \
+COV_TB_ALL_RUNS := tb_budget:budget:41 tb_sustain:sustain:21 tb_commit:commit:31 tb_e2e_m1:e2e_m1:13 \
 	tb_resets:resets:61 tb_qam16:qam16:14 tb_qam64:qam64:15 tb_e2e_m2:e2e_m2:12 tb_e2e_m4:e2e_m4:11 \
 	tb_saturation:saturation:51 tb_review_shadow:review_shadow:81 \
 	tb_review_dp_reset:review_dp_reset:82 tb_review_replace:review_replace:83 tb_late:late:72 \
@@ -38,7 +38,7 @@ COV_TB_RUNS := tb_budget:budget:41 tb_sustain:sustain:21 tb_commit:commit:31 tb_
 	tb_mon_estimates:mon_estimates:101 tb_mon_snapshot:mon_snapshot:102 tb_mon_mode1:mon_mode1:321 \
 	tb_dp_status:dp_status:301 tb_min_rate_m4:min_rate_m4:311 tb_min_rate_m2:min_rate_m2:312 \
 	tb_min_rate_m1:min_rate_m1:313 tb_pause:pause:301
-COV_TC_RUNS := tc_axi_bursts:axi_bursts:101 tc_rst_abort:rst_abort:134 tc_axi_errors:axi_errors:102 \
+COV_TC_ALL_RUNS := tc_axi_bursts:axi_bursts:101 tc_rst_abort:rst_abort:134 tc_axi_errors:axi_errors:102 \
 	tc_cmp_loop:cmp_loop:123 tc_cmp_rot:cmp_rot:122 tc_play_m1:play_m1:113 tc_play_m2:play_m2:112 \
 	tc_play_m4:play_m4:111 tc_regs:regs:141 tc_cmp_slip:cmp_slip:124 tc_cmp_clean:cmp_clean:121 \
 	tc_axi_raw:axi_raw:104 tc_axi_rate:axi_rate:103 tc_rst_n:rst_n:131 tc_rst_dp:rst_dp:132 \
@@ -46,13 +46,28 @@ COV_TC_RUNS := tc_axi_bursts:axi_bursts:101 tc_rst_abort:rst_abort:134 tc_axi_er
 	tc_axi_strobes:axi_strobes:107 tc_pace_m4:pace_m4:114 tc_pace_m2:pace_m2:115 \
 	tc_pace_m1:pace_m1:116 tc_commit_keep:commit_keep:161 tc_commit_rate:commit_rate:162 \
 	tc_commit_pending:commit_pending:163
+# make coverage runs the chosen set below, and make cov_select runs them all and prints the shortest
+# set it finds that hits every point the whole list hits. The set was chosen that way, and keeps
+# every line, branch and cover point that all the runs reach.
+COV_TB_CHOSEN := tb_corner_budget tb_commit tb_mon_estimates tb_corner_dp_reset tb_qam16 \
+	tb_counter_dp_reset_1 tb_counter_epoch_1 tb_late tb_drain tb_corner_sing_clamp_m2 tb_review_replace
+COV_TC_CHOSEN := tc_play_m4 tc_axi_errors tc_cmp_rot tc_regs tc_cmp_slip tc_commit_pending tc_axi_raw
+COV_SET ?= chosen
+ifeq ($(COV_SET),all)
+COV_TB_RUNS := $(COV_TB_ALL_RUNS)
+COV_TC_RUNS := $(COV_TC_ALL_RUNS)
+else
+COV_TB_RUNS := $(foreach run,$(COV_TB_ALL_RUNS),$(if $(filter $(word 1,$(subst :, ,$(run))),$(COV_TB_CHOSEN)),$(run)))
+COV_TC_RUNS := $(foreach run,$(COV_TC_ALL_RUNS),$(if $(filter $(word 1,$(subst :, ,$(run))),$(COV_TC_CHOSEN)),$(run)))
+endif
+
 cov_name = $(word 1,$(subst :, ,$(1)))
 cov_test = $(word 2,$(subst :, ,$(1)))
 cov_seed = $(word 3,$(subst :, ,$(1)))
 COV_TB_TARGETS := $(foreach run,$(COV_TB_RUNS),cov_$(call cov_name,$(run)))
 COV_TC_TARGETS := $(foreach run,$(COV_TC_RUNS),cov_$(call cov_name,$(run)))
 
-.PHONY: coverage cov_build cov_build_tb cov_build_tc cov_runs cov_report $(COV_TB_TARGETS) \
+.PHONY: coverage cov_build cov_build_tb cov_build_tc cov_runs cov_report cov_select $(COV_TB_TARGETS) \
 	$(COV_TC_TARGETS)
 
 coverage:
@@ -64,7 +79,13 @@ cov_build: cov_build_tb cov_build_tc
 
 cov_runs:
 	@rm -rf $(COV_DIR)/run
-	-@$(MAKE) --no-print-directory -k -j$(COV_JOBS) $(COV_TB_TARGETS) $(COV_TC_TARGETS)
+	-@$(MAKE) --no-print-directory -k -j$(COV_JOBS) $(COV_TC_TARGETS) $(COV_TB_TARGETS)
+
+cov_select:
+	@$(MAKE) --no-print-directory coverage COV_SET=all
+	@python3 dv/cov/cov_select.py --files $(STREAM_F) $(TEST_CHIP_F) \
+		--covers dv/cov/bnq_cov.sv dv/cov/bnq_tc_cov.sv --exclusions $(COV_EXCLUSIONS) \
+		--runs $(foreach run,$(COV_TB_ALL_RUNS) $(COV_TC_ALL_RUNS),$(COV_DIR)/run/$(call cov_name,$(run)))
 
 # The annotated sources show the count of every point, missed ones marked.
 cov_report:
