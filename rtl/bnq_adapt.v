@@ -89,6 +89,8 @@ module bnq_adapt #(
   localparam CTL_GEN = 17;  // 4 bits, epoch generation
   localparam CTL_W = 21;
   localparam ADAPT_Q_W = CTL_W + ADAPT_Y_W;
+  localparam ADAPT_GRAD_GROUP_TAPS = 4;  // gradient taps behind one register of the gradient controls
+  localparam ADAPT_GRAD_GROUPS = (BNQ_FILTERS * TAPS + ADAPT_GRAD_GROUP_TAPS - 1) / ADAPT_GRAD_GROUP_TAPS;
 
   // TAKE SIDE SETTINGS
   wire [            3:0] adapt_take_ntaps;
@@ -484,16 +486,45 @@ module bnq_adapt #(
 
   assign adapt_sat_err = adapt_sat_err_q;
 
+  // GRADIENT CONTROL GROUPS
+  // The valid and first flags of stage 8 are registered from stage 7 once per group of gradient taps,
+  // so that no register drives every gradient accumulator. The copies equal stage 8 of the control
+  // word, and keep stops synthesis from merging them back into one register.
+  wire [ADAPT_GRAD_GROUPS-1:0] adapt_grad_valid_s8;
+  wire [ADAPT_GRAD_GROUPS-1:0] adapt_grad_first_s8;
+
+  genvar grad_group;
+  generate
+    for (grad_group = 0; grad_group < ADAPT_GRAD_GROUPS; grad_group = grad_group + 1) begin : g_grad_group
+      (* keep = "true" *) reg adapt_grad_valid_q;
+      (* keep = "true" *) reg adapt_grad_first_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          adapt_grad_valid_q <= 1'b0;
+          adapt_grad_first_q <= 1'b0;
+        end else begin
+          adapt_grad_valid_q <= adapt_ctl_q[7][CTL_VALID];
+          adapt_grad_first_q <= adapt_ctl_q[7][CTL_FIRST];
+        end
+      end
+
+      assign adapt_grad_valid_s8[grad_group] = adapt_grad_valid_q;
+      assign adapt_grad_first_s8[grad_group] = adapt_grad_first_q;
+    end
+  endgenerate
+
   // STAGES 8 AND 9: BLOCK GRADIENTS
   wire [ADAPT_REALS*ADAPT_G_W-1:0] adapt_grad;
 
   bnq_adapt_grad #(
-      .GRAD_W(ADAPT_G_W),
-      .TAPS  (TAPS)
+      .GRAD_W    (ADAPT_G_W),
+      .TAPS      (TAPS),
+      .GROUP_TAPS(ADAPT_GRAD_GROUP_TAPS)
   ) u_grad (
       .clk          (clk),
-      .grad_valid_s8(adapt_ctl_q[8][CTL_VALID]),
-      .grad_first_s8(adapt_ctl_q[8][CTL_FIRST]),
+      .grad_valid_s8(adapt_grad_valid_s8),
+      .grad_first_s8(adapt_grad_first_s8),
       .grad_e_s7    ({adapt_e_s7[1], adapt_e_s7[0]}),
       .grad_regr_s7 (adapt_regr_s7),
       .grad_sum     (adapt_grad)

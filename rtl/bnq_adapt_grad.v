@@ -1,7 +1,8 @@
 // Block gradients of the adaptation: error times conjugate regressor, summed over each block.
 module bnq_adapt_grad #(
-    parameter GRAD_W = 36,
-    parameter TAPS   = 15   // taps built per filter
+    parameter GRAD_W     = 36,
+    parameter TAPS       = 15,  // taps built per filter
+    parameter GROUP_TAPS = 4    // gradient taps behind one bit of the valid and first flags
 ) (
     clk,
     grad_valid_s8,
@@ -16,10 +17,11 @@ module bnq_adapt_grad #(
   localparam GRAD_REALS = BNQ_FILTERS * TAPS * 2;
   localparam GRAD_REGR_W = TAPS * BNQ_POLS * 2 * BNQ_AGC_W;
   localparam GRAD_PROD_W = BNQ_ERR_W + BNQ_AGC_W;
+  localparam GRAD_GROUPS = (BNQ_FILTERS * TAPS + GROUP_TAPS - 1) / GROUP_TAPS;
 
   input wire clk;
-  input wire grad_valid_s8;
-  input wire grad_first_s8;  // the slot starts a block
+  input wire [GRAD_GROUPS-1:0] grad_valid_s8;  // equal copies, one per group of taps
+  input wire [GRAD_GROUPS-1:0] grad_first_s8;  // the slot starts a block
   input wire [BNQ_POLS*2*BNQ_ERR_W-1:0] grad_e_s7;
   input wire [GRAD_REGR_W-1:0] grad_regr_s7;
   output wire [GRAD_REALS*GRAD_W-1:0] grad_sum;
@@ -36,6 +38,7 @@ module bnq_adapt_grad #(
           localparam GRAD_RE = ((2 * q + p) * TAPS + k) * 2;
           localparam GRAD_E = q * 2 * BNQ_ERR_W;
           localparam GRAD_X = (2 * k + p) * 2 * BNQ_AGC_W;
+          localparam GRAD_GROUP = ((2 * q + p) * TAPS + k) / GROUP_TAPS;
           wire signed [BNQ_ERR_W-1:0] grad_er;
           wire signed [BNQ_ERR_W-1:0] grad_ei;
           wire signed [BNQ_AGC_W-1:0] grad_xr;
@@ -70,11 +73,11 @@ module bnq_adapt_grad #(
           assign grad_ii = {{(GRAD_W - GRAD_PROD_W) {grad_ii_s8[GRAD_PROD_W-1]}}, grad_ii_s8};
           assign grad_ir = {{(GRAD_W - GRAD_PROD_W) {grad_ir_s8[GRAD_PROD_W-1]}}, grad_ir_s8};
           assign grad_ri = {{(GRAD_W - GRAD_PROD_W) {grad_ri_s8[GRAD_PROD_W-1]}}, grad_ri_s8};
-          assign grad_gr = grad_first_s8 ? {GRAD_W{1'b0}} : grad_re_q;
-          assign grad_gi = grad_first_s8 ? {GRAD_W{1'b0}} : grad_im_q;
+          assign grad_gr = grad_first_s8[GRAD_GROUP] ? {GRAD_W{1'b0}} : grad_re_q;
+          assign grad_gi = grad_first_s8[GRAD_GROUP] ? {GRAD_W{1'b0}} : grad_im_q;
 
           always @(posedge clk) begin
-            if (grad_valid_s8) begin
+            if (grad_valid_s8[GRAD_GROUP]) begin
               grad_re_q <= grad_gr + (grad_rr + grad_ii);
               grad_im_q <= grad_gi + (grad_ir - grad_ri);
             end
