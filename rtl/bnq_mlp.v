@@ -147,7 +147,10 @@ module bnq_mlp #(
   // RELOAD SEQUENCE
   // The array is rewritten only after every slot taken before the boundary has left it.
   wire mlp_request_go = (mlp_rl_state_q == RL_REQUEST) && !wmem_load_busy;
-  wire [1:0] mlp_rate_next = (mlp_request_go && !mlp_reload && !mlp_unload) ? mlp_rl_rate_q : mlp_rate_q;
+  wire mlp_take_shape = mlp_request_go && !mlp_reload && !mlp_unload;
+  wire [1:0] mlp_rate_next = mlp_take_shape ? mlp_rl_rate_q : mlp_rate_q;
+  wire [BNQ_SHP_INSH-1:0] mlp_shape_next = !mlp_take_shape ? mlp_shape_q[BNQ_SHP_INSH-1:0]
+      : mlp_rl_bank_q ? csr_shape1[BNQ_SHP_INSH-1:0] : csr_shape0[BNQ_SHP_INSH-1:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -281,7 +284,8 @@ module bnq_mlp #(
       .rst_n         (rst_n),
       .mlp_rate      (mlp_rate_q),
       .mlp_rate_next (mlp_rate_next),
-      .mlp_shape     (mlp_shape_q[BNQ_SHP_INSH-1:0]),
+      .mlp_shape     (mlp_shape_q[BNQ_SHP_SH1-1:0]),
+      .mlp_shape_next(mlp_shape_next),
       .mlp_window    (mlp_window),
       .mlp_load_clear(mlp_req_q),
       .mlp_load_valid(wmem_load_valid && (mlp_rl_state_q == RL_STREAM)),

@@ -7,6 +7,7 @@ module bnq_mlp_array #(
     mlp_rate,
     mlp_rate_next,
     mlp_shape,
+    mlp_shape_next,
     mlp_window,
     mlp_load_clear,
     mlp_load_valid,
@@ -31,6 +32,7 @@ module bnq_mlp_array #(
   localparam BUS_W = COPIES * POSITIONS * CHUNKS * CHUNK_W;
   localparam RESULT_W = BNQ_TILE_OUT * BNQ_CORR_W;
   localparam SHAPE_W = BNQ_SHP_INSH;  // shape fields up to the input shift
+  localparam RUN_SHAPE_W = BNQ_SHP_SH1;  // shape fields of the load walker
   localparam WINDOW_W = COPIES * CHUNKS * CHUNK_W;
   localparam WEIGHTS_W = BNQ_TILE_IN * BNQ_TILE_OUT * BNQ_INT8_W;  // one tile, half a bank word
   localparam GROUP_TILES = 8;  // tiles behind one register of the tile controls
@@ -40,7 +42,8 @@ module bnq_mlp_array #(
   input wire rst_n;
   input wire [BNQ_RATE_W-1:0] mlp_rate;
   input wire [BNQ_RATE_W-1:0] mlp_rate_next;  // rate of the next cycle
-  input wire [SHAPE_W-1:0] mlp_shape;
+  input wire [RUN_SHAPE_W-1:0] mlp_shape;
+  input wire [SHAPE_W-1:0] mlp_shape_next;  // shape of the next cycle
   input wire [WINDOW_W-1:0] mlp_window;
   input wire mlp_load_clear;
   input wire mlp_load_valid;
@@ -89,16 +92,24 @@ module bnq_mlp_array #(
   wire [3:0] mlp_win = mlp_shape[BNQ_SHP_WIN+:4];
   wire [1:0] mlp_layers = mlp_shape[BNQ_SHP_NL+:2];
   wire [5:0] mlp_width[0:2];
-  wire [4:0] mlp_hid_shift[0:2];
-  wire [4:0] mlp_out_shift = mlp_shape[BNQ_SHP_SHO+:5];
-  wire [2:0] mlp_htanh = mlp_shape[BNQ_SHP_ACT+:3];
 
   assign mlp_width[0] = mlp_shape[BNQ_SHP_H1+:6];
   assign mlp_width[1] = mlp_shape[BNQ_SHP_H2+:6];
   assign mlp_width[2] = mlp_shape[BNQ_SHP_H3+:6];
-  assign mlp_hid_shift[0] = mlp_shape[BNQ_SHP_SH1+:5];
-  assign mlp_hid_shift[1] = mlp_shape[BNQ_SHP_SH2+:5];
-  assign mlp_hid_shift[2] = mlp_shape[BNQ_SHP_SH3+:5];
+
+  // fields of the next shape, for the layer settings
+  wire [1:0] mlp_next_layers = mlp_shape_next[BNQ_SHP_NL+:2];
+  wire [5:0] mlp_next_width[0:2];
+  wire [4:0] mlp_next_hid_shift[0:2];
+  wire [4:0] mlp_next_out_shift = mlp_shape_next[BNQ_SHP_SHO+:5];
+  wire [2:0] mlp_next_htanh = mlp_shape_next[BNQ_SHP_ACT+:3];
+
+  assign mlp_next_width[0] = mlp_shape_next[BNQ_SHP_H1+:6];
+  assign mlp_next_width[1] = mlp_shape_next[BNQ_SHP_H2+:6];
+  assign mlp_next_width[2] = mlp_shape_next[BNQ_SHP_H3+:6];
+  assign mlp_next_hid_shift[0] = mlp_shape_next[BNQ_SHP_SH1+:5];
+  assign mlp_next_hid_shift[1] = mlp_shape_next[BNQ_SHP_SH2+:5];
+  assign mlp_next_hid_shift[2] = mlp_shape_next[BNQ_SHP_SH3+:5];
 
   // run length and group count per position
   wire [4*POSITIONS-1:0] mlp_runs;
@@ -332,7 +343,9 @@ module bnq_mlp_array #(
   endgenerate
 
   // LAYER SETTINGS
-  // Registered from the loaded shape, which settles long before the first slot with a correction.
+  // The settings are decoded from the shape of the next cycle, and each group registers them again in
+  // front of its post unit, so that the post units see them in the same cycle as the shape. No
+  // register then drives the settings of every copy.
   reg [POSITIONS-1:0] mlp_pos_output_q;
   reg [5*POSITIONS-1:0] mlp_pos_shift_q;
   reg [32*POSITIONS-1:0] mlp_pos_round_q;
@@ -344,9 +357,9 @@ module bnq_mlp_array #(
     for (setting = 0; setting < POSITIONS; setting = setting + 1) begin : g_setting
       localparam [1:0] INDEX = setting;
       localparam HIDDEN = (setting < POSITIONS - 1) ? setting : 0;
-      wire mlp_output = mlp_layers == INDEX;
-      wire mlp_hidden = (setting < POSITIONS - 1) && (INDEX < mlp_layers);
-      wire [4:0] mlp_shift = mlp_output ? mlp_out_shift : mlp_hidden ? mlp_hid_shift[HIDDEN] : 5'd0;
+      wire mlp_output = mlp_next_layers == INDEX;
+      wire mlp_hidden = (setting < POSITIONS - 1) && (INDEX < mlp_next_layers);
+      wire [4:0] mlp_shift = mlp_output ? mlp_next_out_shift : mlp_hidden ? mlp_next_hid_shift[HIDDEN] : 5'd0;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -359,8 +372,8 @@ module bnq_mlp_array #(
           mlp_pos_output_q[setting] <= mlp_output;
           mlp_pos_shift_q[5*setting+:5] <= mlp_shift;
           mlp_pos_round_q[32*setting+:32] <= (mlp_shift == 5'd0) ? 32'd0 : (32'd1 << (mlp_shift - 5'd1));
-          mlp_pos_tanh_q[setting] <= mlp_hidden && mlp_htanh[HIDDEN];
-          mlp_pos_real_q[6*setting+:6] <= mlp_output ? 6'd4 : mlp_hidden ? mlp_width[HIDDEN] : 6'd0;
+          mlp_pos_tanh_q[setting] <= mlp_hidden && mlp_next_htanh[HIDDEN];
+          mlp_pos_real_q[6*setting+:6] <= mlp_output ? 6'd4 : mlp_hidden ? mlp_next_width[HIDDEN] : 6'd0;
         end
       end
     end
@@ -379,15 +392,41 @@ module bnq_mlp_array #(
       wire [CHUNK_W-1:0] mlp_layer_out[0:POSITIONS*GROUPS-1];
 
       for (position = 0; position < POSITIONS; position = position + 1) begin : g_position
-        wire mlp_is_output = mlp_pos_output_q[position];
-        wire [4:0] mlp_shift = mlp_pos_shift_q[5*position+:5];
-        wire [31:0] mlp_round = mlp_pos_round_q[32*position+:32];
-        wire mlp_tanh = mlp_pos_tanh_q[position];
-        wire [5:0] mlp_real = mlp_pos_real_q[6*position+:6];
-
         for (group = 0; group < GROUPS; group = group + 1) begin : g_group
           localparam [5:0] FIRST = 4 * group;
           if (group_used(copy, position, group)) begin : g_used
+            // GROUP SETTINGS
+            // The layer settings are registered again in each group, next to its post unit. The
+            // copies are equal, and keep stops synthesis from merging them back into one register
+            // that drives every copy.
+            (* keep = "true" *) reg mlp_group_output_q;
+            (* keep = "true" *) reg [4:0] mlp_group_shift_q;
+            (* keep = "true" *) reg [31:0] mlp_group_round_q;
+            (* keep = "true" *) reg mlp_group_tanh_q;
+            (* keep = "true" *) reg [3:0] mlp_group_mask_q;
+            wire [5:0] mlp_real = mlp_pos_real_q[6*position+:6];
+
+            always @(posedge clk or negedge rst_n) begin
+              if (!rst_n) begin
+                mlp_group_output_q <= 1'b0;
+                mlp_group_shift_q <= 5'd0;
+                mlp_group_round_q <= 32'd0;
+                mlp_group_tanh_q <= 1'b0;
+                mlp_group_mask_q <= 4'd0;
+              end else begin
+                mlp_group_output_q <= mlp_pos_output_q[position];
+                mlp_group_shift_q <= mlp_pos_shift_q[5*position+:5];
+                mlp_group_round_q <= mlp_pos_round_q[32*position+:32];
+                mlp_group_tanh_q <= mlp_pos_tanh_q[position];
+                mlp_group_mask_q <= {
+                  mlp_real > FIRST + 6'd3,
+                  mlp_real > FIRST + 6'd2,
+                  mlp_real > FIRST + 6'd1,
+                  mlp_real > FIRST
+                };
+              end
+            end
+
             // gather select, one flop per possible run end
             wire [TILES-1:0] mlp_select;
 
@@ -439,24 +478,18 @@ module bnq_mlp_array #(
               assign mlp_hidden_bias[neuron*BNQ_BIAS_W+:BNQ_BIAS_W] = mlp_bias_q[HIDDEN/8][32*(HIDDEN%8)+:BNQ_BIAS_W];
               assign mlp_output_bias[neuron*BNQ_BIAS_W+:BNQ_BIAS_W] = mlp_bias_q[OUTPUT/8][32*(OUTPUT%8)+:BNQ_BIAS_W];
             end
-            wire [95:0] mlp_bias = mlp_is_output ? mlp_output_bias : mlp_hidden_bias;
-            wire [3:0] mlp_mask = {
-              mlp_real > FIRST + 6'd3,
-              mlp_real > FIRST + 6'd2,
-              mlp_real > FIRST + 6'd1,
-              mlp_real > FIRST
-            };
+            wire [95:0] mlp_bias = mlp_group_output_q ? mlp_output_bias : mlp_hidden_bias;
             wire [RESULT_W-1:0] mlp_group_corr;
 
             bnq_mlp_post u_post (
                 .clk(clk),
                 .mlp_gather(mlp_gather),
                 .mlp_bias(mlp_bias),
-                .mlp_shift(mlp_shift),
-                .mlp_round(mlp_round),
-                .mlp_output(mlp_is_output),
-                .mlp_htanh(mlp_tanh),
-                .mlp_mask(mlp_mask),
+                .mlp_shift(mlp_group_shift_q),
+                .mlp_round(mlp_group_round_q),
+                .mlp_output(mlp_group_output_q),
+                .mlp_htanh(mlp_group_tanh_q),
+                .mlp_mask(mlp_group_mask_q),
                 .mlp_act(mlp_layer_out[position*GROUPS+group]),
                 .mlp_corr(mlp_group_corr),
                 .mlp_clip  (mlp_clip[((copy*POSITIONS+position)*GROUPS+group)*BNQ_TILE_OUT+:BNQ_TILE_OUT])
@@ -514,6 +547,7 @@ module bnq_mlp_array #(
   // SATURATION COUNTS
   // Each position is counted in its own tree, and the layer sums follow a cycle later.
   reg  [     COPIES-1:0] mlp_copy_on;
+  reg  [POSITIONS-2:0] mlp_count_output_q;  // output position flags in step with the post units
   wire [POSITIONS*8-1:0] mlp_position_count;
   reg  [POSITIONS*8-1:0] mlp_position_count_q;
   reg  [            8:0] mlp_hid_count_q;
@@ -550,17 +584,19 @@ module bnq_mlp_array #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      mlp_count_output_q <= {(POSITIONS - 1) {1'b0}};
       mlp_position_count_q <= {(POSITIONS * 8) {1'b0}};
       mlp_hid_count_q <= 9'd0;
       mlp_out_count_q <= 8'd0;
     end else begin
+      mlp_count_output_q <= mlp_pos_output_q[POSITIONS-2:0];
       mlp_position_count_q <= mlp_position_count;
       mlp_hid_count_q <=
-          ({9{!mlp_pos_output_q[0]}} & {1'b0, mlp_position_count_q[7:0]}) +
-          ({9{!mlp_pos_output_q[1]}} & {1'b0, mlp_position_count_q[15:8]}) +
-          ({9{!mlp_pos_output_q[2]}} & {1'b0, mlp_position_count_q[23:16]});
-      mlp_out_count_q <= mlp_pos_output_q[1] ? mlp_position_count_q[15:8] :
-          mlp_pos_output_q[2] ? mlp_position_count_q[23:16] : mlp_position_count_q[31:24];
+          ({9{!mlp_count_output_q[0]}} & {1'b0, mlp_position_count_q[7:0]}) +
+          ({9{!mlp_count_output_q[1]}} & {1'b0, mlp_position_count_q[15:8]}) +
+          ({9{!mlp_count_output_q[2]}} & {1'b0, mlp_position_count_q[23:16]});
+      mlp_out_count_q <= mlp_count_output_q[1] ? mlp_position_count_q[15:8] :
+          mlp_count_output_q[2] ? mlp_position_count_q[23:16] : mlp_position_count_q[31:24];
     end
   end
 

@@ -48,6 +48,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/bnq_mlp.v" -match "*'mlp_emit_cfg'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bnq_mlp_tile.v" -match "*'mlp_bus'*"
 // Only group 0 of a position can be the output layer, so the 12-bit results of other groups stay unread.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bnq_mlp_array.v" -match "*'mlp_group_corr'*"
+// The layer settings are decoded from the next shape, and the window length is not one of them.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/bnq_mlp_array.v" -match "*'mlp_shape_next'[3:0]*"
 
 // CARRIER RECOVERY
 // Each stage reads only its own fields of the settings set of the slot it holds.
