@@ -223,6 +223,37 @@ write that sets ``CTRL.DP_RESET`` and cleared in the first cycle with
 input is also held in the first cycles after ``rst_n``, and the flag keeps
 that hold out of the status.
 
+Control copies
+--------------
+
+A control register that would drive the registers of many copies in other
+units is registered again next to them, once per group. The copies of a group
+carry the ``keep`` attribute, because synthesis would otherwise merge the
+equal registers back into one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Registers
+     - Copies
+     - Timing
+   * - ``mlp_copy_q``, ``mlp_we_q``, ``mlp_data_q``, ``mlp_position_q``,
+       ``mlp_chunk_q``
+     - one per group of 8 tiles (``bnq_mlp_array``)
+     - The copy number is decoded from the next rate, so the tiles see it in
+       the same cycle. A tile takes its weights a cycle after the word
+       arrives, well inside the K window.
+   * - ``mlp_group_output_q``, ``mlp_group_shift_q``, ``mlp_group_round_q``,
+       ``mlp_group_tanh_q``, ``mlp_group_mask_q``
+     - one per group of 4 neurons, in front of its post unit
+       (``bnq_mlp_array``)
+     - Decoded from the next shape (``mlp_shape_next``) and registered twice,
+       so the post units see the settings in the same cycle as with one
+       register.
+   * - ``adapt_grad_valid_q``, ``adapt_grad_first_q``
+     - one per group of 4 gradient taps (``bnq_adapt``)
+     - Loaded from stage 7 of the control word, equal to its stage 8.
+
 Latency budget
 --------------
 
