@@ -97,9 +97,15 @@ PNR_RUN = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(1)) \
 # $(call SYNTH_LOG_CHECK,log)
 SYNTH_LOG_CHECK = ! grep -E '\[SDC-002\]' $(1)
 
-# TIMING REPORT
-# Every endpoint of a synthesized netlist, one a line with its worst path and worst first, then the
-# answers to a file of further queries (- for none), at the estimate of synthesis.
-# $(call SYNTH_PATHS,netlist,sdc,top,query file)
-SYNTH_PATHS = gatesyn tools/synth_paths.tcl $(1) $(2) $(3) 100000000 100000 $(4) \
-	$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)
+# TIMING OF PATHS BETWEEN UNITS
+# A full build synthesized with its timing report in the same run, since a netlist read back lacks the
+# buffers that synthesis leaves to the layout (FLOW-045). The run lists every endpoint at or below the
+# bound with its worst path, and asks again from outside a unit where that path stays inside.
+# $(call SYNTH_CROSS,top,file list,sdc,output folder,unit table,bound in ps[,parameters of the top])
+SYNTH_CROSS = gatesyn tools/synth_cross.tcl $(1) $(2) $(3) $(4) $(5) $(SYNTH_THREADS) '$(SYNTH_DONT_USE)' \
+	'$(7)' $(6) $(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)
+
+# The log must show a finished run (FLOW-040), every SDC line applied (SDC-002) and the clock not given
+# up as out of reach (FLOW-042), since synthesis then aims at a longer period.
+# $(call SYNTH_CROSS_LOG_CHECK,log)
+SYNTH_CROSS_LOG_CHECK = ! grep -E '\[(SDC-002|FLOW-042)\]' $(1) && grep -E '\[FLOW-040\]' $(1)
