@@ -98,20 +98,24 @@ synth:
 
 # PATHS BETWEEN UNITS
 # No layout times a path between two units, or between a unit and the logic or ports of the top, so
-# each must have 250 ps of slack in the synthesized netlist of make synth.
-CROSS = $(BUILD)/synth/$(TOP)
-CROSS_ARGS = $(TOP) rtl syn/pnr_units.txt $(CROSS).v $(CROSS)_paths.txt
+# each must keep 250 ps of slack in the synthesized full build. Synthesis trades spare time for area,
+# so the build is synthesized again for a clock 250 ps shorter, from a copy of the SDC, and every such
+# path must then have no negative slack in the timing report of that run. CROSS_PARAMS sets
+# parameters of the top, for a trial on a small build.
+CROSS_MARGIN_PS := 250
+CROSS_BOUND_PS := 250
+CROSS_PARAMS ?=
+CROSS = $(BUILD)/synth_cross/$(TOP)
 
 .PHONY: synth_cross
 synth_cross:
-	@test -s $(CROSS).v || { echo "no netlist $(CROSS).v, run make synth"; exit 1; }
-	$(call SYNTH_PATHS,$(CROSS).v,$(SDC),$(TOP),-) > $(CROSS)_paths.txt 2>&1
-	python3 syn/synth_cross.py plan $(CROSS_ARGS) $(CROSS)_queries.tcl
-	rm -f $(CROSS)_queries.txt
-	if grep -q '^report_checks' $(CROSS)_queries.tcl; then \
-		$(call SYNTH_PATHS,$(CROSS).v,$(SDC),$(TOP),$(CROSS)_queries.tcl) > $(CROSS)_queries.txt 2>&1; \
-	fi
-	python3 syn/synth_cross.py check $(CROSS_ARGS) $(CROSS)_queries.txt | tee $(CROSS)_cross.txt; \
+	@rm -rf $(CROSS) && mkdir -p $(CROSS)
+	python3 syn/synth_cross.py sdc $(SDC) $(CROSS_MARGIN_PS) $(CROSS)/cross.sdc
+	python3 syn/synth_cross.py units $(TOP) rtl syn/pnr_units.txt $(CROSS)/units.tcl
+	$(call SYNTH_CROSS,$(TOP),$(STREAM_F),$(CROSS)/cross.sdc,$(CROSS),$(CROSS)/units.tcl,$(CROSS_BOUND_PS),$(CROSS_PARAMS)) \
+		2>&1 | tee $(CROSS)/synth.log; exit $${PIPESTATUS[0]}
+	$(call SYNTH_CROSS_LOG_CHECK,$(CROSS)/synth.log)
+	python3 syn/synth_cross.py check $(TOP) rtl syn/pnr_units.txt $(CROSS) | tee $(CROSS)/cross.txt; \
 		exit $${PIPESTATUS[0]}
 
 # TESTS

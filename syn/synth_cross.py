@@ -1,30 +1,33 @@
 #!/usr/bin/env python3
-"""Find the worst path between laid-out units in the timing report of a synthesized full build.
+"""Check the paths between laid-out units in a full build synthesized for a clock shortened by the margin.
 
 Usage:
-  synth_cross.py plan TOP RTL_DIR UNITS NETLIST REPORT QUERIES
-  synth_cross.py check TOP RTL_DIR UNITS NETLIST REPORT QUERY_REPORT
+  synth_cross.py sdc SDC MARGIN_PS OUT_SDC
+  synth_cross.py units TOP RTL_DIR UNITS OUT_TCL
+  synth_cross.py check TOP RTL_DIR UNITS REPORT_DIR
 
-The report lists every endpoint with its worst path. An endpoint whose worst path starts in its own
-unit can still be reached from another unit with less slack than the worst crossing path found, so
-plan writes one query per such unit, from everything outside the unit to those endpoints, and check
-reads the answers. Every crossing path must have at least 250 ps of slack. A cell belongs to the deepest unit of the unit list above it; the logic of the top and
-the ports belong to no unit, so every path that starts or ends there counts as crossing.
+sdc writes a copy of the SDC whose clock period is MARGIN_PS shorter. units writes the table of module
+instances and units that the synthesis run reads to tell the unit of a cell. check reads the reports of
+that run: every endpoint at or below the bound with its worst path, then the queries from outside a unit
+into its endpoints whose worst path stays inside. A cell belongs to the deepest unit of the unit list
+above it; the logic of the top and the ports belong to no unit, so every path that starts or ends there
+counts as crossing. At the shortened clock every crossing path must have no negative slack, which is
+the margin at the clock of the SDC.
 """
 
 import os
 import re
 import sys
 
-BOUND_PS = 250.0
 TOP_UNIT = "(top)"
 PORT_UNIT = "(ports)"
 
+PERIOD_RE = re.compile(r"^set clock_period ([0-9.]+)\s*$")
 ENDPOINT_RE = re.compile(r"^Endpoint (\S+), slack (-?[0-9.]+), from (\S+)$")
-WORST_RE = re.compile(r"^worst slack (-?[0-9.]+)$")
+QUERY_RE = re.compile(r"^== query (\S+) (\d+) endpoints (\d+) starts$")
+LIMIT_RE = re.compile(r"^limit (-?[0-9.]+)$")
 INSTANCE_RE = re.compile(r"\b(bnq_\w+)\s*(?:#\s*\((?:[^()]|\([^()]*\))*\))?\s*(u_\w+)\s*\(")
 MODULE_RE = re.compile(r"\bmodule\s+(\w+)(.*?)\bendmodule\b", re.S)
-CELL_RE = re.compile(r"^\s*\w+\s+(\\\S+|\w\S*)\s*\($")
 
 
 def fail(message):
@@ -32,13 +35,34 @@ def fail(message):
     sys.exit(1)
 
 
+def read_lines(path):
+    if not os.path.exists(path):
+        fail(f"no file {path}")
+    with open(path) as handle:
+        return handle.read().split("\n")
+
+
+def shorten_sdc(sdc, margin, out):
+    lines = read_lines(sdc)
+    periods = [index for index, line in enumerate(lines) if PERIOD_RE.match(line)]
+    if len(periods) != 1:
+        fail(f"{sdc} has {len(periods)} lines 'set clock_period', not one")
+    period = float(PERIOD_RE.match(lines[periods[0]]).group(1))
+    shorter = period - float(margin)
+    if shorter <= 0:
+        fail(f"a margin of {margin} ps leaves no period")
+    lines[periods[0]] = f"set clock_period {shorter:g}"
+    with open(out, "w") as handle:
+        handle.write("\n".join(lines))
+    print(f"{out}: clock period {shorter:g} ps, {margin} ps below {period:g} ps")
+
+
 def read_units(path):
     units = set()
-    with open(path) as handle:
-        for line in handle:
-            match = re.match(r"^\s*(bnq_\w+)\s+(stream|tc|both)\s", line)
-            if match:
-                units.add(match.group(1))
+    for line in read_lines(path):
+        match = re.match(r"^\s*(bnq_\w+)\s+(stream|tc|both)\s", line)
+        if match:
+            units.add(match.group(1))
     if not units:
         fail(f"no unit in {path}")
     return units
@@ -67,7 +91,8 @@ class Design:
             fail(f"top {top} not found in {rtl_dir}")
 
     def unit_of(self, point):
-        """The unit path of a start or end point, TOP_UNIT or PORT_UNIT."""
+        """The unit path of a start or end point, TOP_UNIT or PORT_UNIT. The synthesis run has its
+        own copy of this walk."""
         if "/" not in point:
             return PORT_UNIT
         cell = point.rsplit("/", 1)[0].lstrip("\\").split("$")[0]
@@ -92,149 +117,88 @@ class Design:
         return module
 
 
+def tcl_word(text):
+    if not re.fullmatch(r"[\w.]+", text):
+        fail(f"name {text} needs quoting")
+    return text
+
+
+def write_units(design, out):
+    with open(out, "w") as handle:
+        handle.write(f"set unit_top {tcl_word(design.top)}\n")
+        handle.write("set unit_list [list")
+        for unit in sorted(design.units):
+            handle.write(f" {tcl_word(unit)}")
+        handle.write("]\n")
+        handle.write("set unit_children [dict create]\n")
+        for module, table in sorted(design.children.items()):
+            for instance, child in sorted(table.items()):
+                handle.write(f"dict set unit_children {tcl_word(module)} {tcl_word(instance)} {tcl_word(child)}\n")
+    print(f"{out}: {len(design.units)} units, {len(design.children)} modules")
+
+
 def crossing(start_unit, end_unit):
     return start_unit != end_unit or start_unit in (TOP_UNIT, PORT_UNIT)
 
 
-def read_report(path, section):
-    """Endpoint lines of one section of a report, and the worst slack if the section gives it."""
-    if not os.path.exists(path):
-        fail(f"no report {path}")
+def read_endpoints(lines, path):
     rows = []
-    worst = None
-    seen = set()
-    current = None
-    with open(path) as handle:
-        for line in handle:
-            line = line.rstrip("\n")
-            if line.startswith("== "):
-                current = line[3:]
-                seen.add(current)
-                continue
-            if current == "worst":
-                match = WORST_RE.match(line)
-                if match:
-                    worst = float(match.group(1))
-            if current is None or not current.startswith(section):
-                continue
-            if line.startswith("Endpoint"):
-                match = ENDPOINT_RE.match(line)
-                if not match:
-                    fail(f"unparsed line in {path}: {line}")
-                rows.append((current, match.group(1), float(match.group(2)), match.group(3)))
-    if "end" not in seen:
-        fail(f"{path} ends early, without its last section")
-    return rows, worst, seen
+    for line in lines:
+        if line.startswith("Endpoint"):
+            match = ENDPOINT_RE.match(line)
+            if not match:
+                fail(f"unparsed line in {path}: {line}")
+            rows.append((match.group(1), float(match.group(2)), match.group(3)))
+    return rows
 
 
-def read_registers(netlist):
-    """Names of the cell instances of the netlist, for the start lists of the queries."""
-    if not os.path.exists(netlist):
-        fail(f"no netlist {netlist}")
-    cells = []
-    with open(netlist) as handle:
-        for line in handle:
-            match = CELL_RE.match(line)
-            if match and "$" in match.group(1) or match and ".u_macro" in match.group(1):
-                cells.append(match.group(1).lstrip("\\"))
-    return cells
+def check(design, report_dir):
+    endpoint_path = os.path.join(report_dir, "endpoints.txt")
+    rows = read_endpoints(read_lines(endpoint_path), endpoint_path)
+    if not rows:
+        fail(f"{endpoint_path} lists no endpoint")
 
+    # The queries give the worst crossing path into endpoints whose own worst path stays inside.
+    query_path = os.path.join(report_dir, "queries.txt")
+    query_lines = read_lines(query_path)
+    if not query_lines or not LIMIT_RE.match(query_lines[0]):
+        fail(f"{query_path} does not begin with its limit")
+    if "== end" not in query_lines:
+        fail(f"{query_path} ends early, without its last line")
+    limit = float(LIMIT_RE.match(query_lines[0]).group(1))
+    asked = set()
+    for line in query_lines:
+        match = QUERY_RE.match(line)
+        if match:
+            asked.add(match.group(1))
+        elif line.startswith("=="):
+            if line != "== end":
+                fail(f"unparsed line in {query_path}: {line}")
+    extra = read_endpoints(query_lines, query_path)
 
-def escape(name):
-    return name.replace("\\", "\\\\").replace("[", "\\[").replace("]", "\\]")
-
-
-def classify(design, rows):
-    """Paths that cross, and per unit the endpoints whose worst path stays inside but is below the
-    worst crossing path, so that a crossing path could hide behind it."""
     crossings = []
-    inside = []
-    for _, end, slack, start in rows:
+    hidden = set()
+    for end, slack, start in rows:
         start_unit = design.unit_of(start)
         end_unit = design.unit_of(end)
         if crossing(start_unit, end_unit):
             crossings.append((slack, start, end, start_unit, end_unit))
-        else:
-            inside.append((slack, end, end_unit))
-    limit = max(BOUND_PS, min(row[0] for row in crossings)) if crossings else None
-    hidden = {}
-    for slack, end, end_unit in inside:
-        if limit is None or slack < limit:
-            hidden.setdefault(end_unit, []).append(end)
-    return crossings, hidden, limit
+        elif slack < limit:
+            hidden.add(end_unit)
+    missing = sorted(hidden - asked)
+    if missing:
+        fail(f"no query for the units {' '.join(missing)}")
+    for end, slack, start in extra:
+        start_unit = design.unit_of(start)
+        end_unit = design.unit_of(end)
+        if not crossing(start_unit, end_unit):
+            fail(f"query answer from inside its unit: {start} to {end}")
+        crossings.append((slack, start, end, start_unit, end_unit))
 
-
-def start_list(design, unit, by_unit):
-    """Everything outside a unit: the ports, every other unit by pattern, and the own cells of the
-    units above it, which a pattern would not separate from it."""
-    above = set()
-    scopes = unit.split(".") if unit not in (TOP_UNIT, PORT_UNIT) else []
-    for depth in range(len(scopes)):
-        above.add(".".join(scopes[:depth]) if depth else TOP_UNIT)
-    starts = ["[get_ports *]"]
-    others = sorted(other for other in by_unit if other != unit and other not in above)
-    covered = []
-    for other in others:
-        if other == TOP_UNIT or any(other.startswith(prefix + ".") for prefix in covered):
-            continue
-        if unit.startswith(other + "."):
-            continue
-        covered.append(other)
-        starts.append(f"[get_cells {{{escape(other)}.*}}]")
-    for other in sorted(above | ({TOP_UNIT} if unit != TOP_UNIT else set())):
-        for cell in by_unit.get(other, []):
-            starts.append(f"[get_cells {{{escape(cell)}}}]")
-    return starts
-
-
-def plan(design, netlist, report, queries):
-    rows, _, _ = read_report(report, "endpoints")
-    _, hidden, limit = classify(design, rows)
-    cells = read_registers(netlist) if hidden else []
-    by_unit = {}
-    for cell in cells:
-        by_unit.setdefault(design.unit_of(cell + "/Q"), []).append(cell)
-    bound = 2500.0 if limit is None else limit
-    with open(queries, "w") as handle:
-        handle.write("# paths from outside a unit into its endpoints whose worst path stays inside\n")
-        for index, (unit, ends) in enumerate(sorted(hidden.items())):
-            handle.write(f"puts \"== query {index} {unit}\"\n")
-            handle.write("set starts [list")
-            for start in start_list(design, unit, by_unit):
-                handle.write(f" \\\n  {start}")
-            handle.write("]\n")
-            handle.write("set ends [list")
-            for end in ends:
-                handle.write(f" \\\n  [get_pins {{{escape(end)}}}]")
-            handle.write("]\n")
-            handle.write(f"report_checks -from $starts -to $ends -group_path_count {len(ends) + 1} "
-                         f"-slack_max {bound:.4f} -format end\n")
-    print(f"{sum(len(ends) for ends in hidden.values())} endpoints in {len(hidden)} units need a query "
-          f"from outside their unit, below {bound:.1f} ps")
-
-
-def check(design, report, query_report):
-    rows, worst, _ = read_report(report, "endpoints")
-    if worst is None:
-        fail(f"no worst slack in {report}")
-    crossings, hidden, _ = classify(design, rows)
-    if hidden:
-        extra, _, seen = read_report(query_report, "query")
-        asked = {name.split(" ", 2)[2] for name in seen if name.startswith("query ")}
-        missing = sorted(set(hidden) - asked)
-        if missing:
-            fail(f"no query for the units {', '.join(missing[:10])}")
-        for _, end, slack, start in extra:
-            start_unit = design.unit_of(start)
-            end_unit = design.unit_of(end)
-            if not crossing(start_unit, end_unit):
-                fail(f"a query found a path inside {end_unit}: {start} to {end}")
-            crossings.append((slack, start, end, start_unit, end_unit))
-    print(f"worst slack of the build: {worst:.1f} ps")
-    print(f"endpoints: {len(rows)}, of them {sum(len(ends) for ends in hidden.values())} asked again "
-          f"from outside their unit")
+    print(f"{len(rows)} endpoints at or below the bound, {len(extra)} more paths from outside "
+          f"{len(asked)} units, {len(crossings)} crossing paths")
     if not crossings:
-        fail("no path between units in the report")
+        fail("no crossing path at or below the bound, so the worst one is not known")
     crossings.sort()
     for slack, start, end, start_unit, end_unit in crossings[:20]:
         print(f"{slack:9.1f} ps  {design.module_of(start_unit)} -> {design.module_of(end_unit)}  "
@@ -242,21 +206,22 @@ def check(design, report, query_report):
     slack, start, end, start_unit, end_unit = crossings[0]
     print(f"worst path between units: {slack:.1f} ps from {start} ({design.module_of(start_unit)}) "
           f"to {end} ({design.module_of(end_unit)})")
-    below = [row for row in crossings if row[0] < BOUND_PS]
+    below = [row for row in crossings if row[0] < 0.0]
     if below:
-        fail(f"{len(below)} paths between units below {BOUND_PS:g} ps")
+        fail(f"{len(below)} paths between units with negative slack at the shortened clock")
     print("PASS")
 
 
 def main():
-    if len(sys.argv) != 8 or sys.argv[1] not in ("plan", "check"):
-        fail(__doc__.strip().splitlines()[2])
-    mode, top, rtl_dir, units, netlist, report, other = sys.argv[1:]
-    design = Design(top, rtl_dir, units)
-    if mode == "plan":
-        plan(design, netlist, report, other)
+    mode = sys.argv[1] if len(sys.argv) > 1 else ""
+    if mode == "sdc" and len(sys.argv) == 5:
+        shorten_sdc(*sys.argv[2:])
+    elif mode == "units" and len(sys.argv) == 6:
+        write_units(Design(*sys.argv[2:5]), sys.argv[5])
+    elif mode == "check" and len(sys.argv) == 6:
+        check(Design(*sys.argv[2:5]), sys.argv[5])
     else:
-        check(design, report, other)
+        fail("usage: " + " | ".join(__doc__.strip().splitlines()[3:6]).replace("  ", ""))
 
 
 if __name__ == "__main__":
