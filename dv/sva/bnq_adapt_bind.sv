@@ -28,7 +28,9 @@ bind bnq_adapt bnq_adapt_chk u_chk (
     .adapt_sing_done  (adapt_sing_done),
     .adapt_sing_en_s10(adapt_sing_en_s10),
     .adapt_hand_over  (adapt_hand_over),
-    .adapt_cur_reset  (adapt_cur_reset)
+    .adapt_cur_reset  (adapt_cur_reset),
+    .adapt_grad_copies(adapt_grad_valid_s8 == {ADAPT_GRAD_GROUPS{adapt_ctl_q[8][CTL_VALID]}}
+        && adapt_grad_first_s8 == {ADAPT_GRAD_GROUPS{adapt_ctl_q[8][CTL_FIRST]}})
 );
 
 bind bnq_adapt_queue bnq_adapt_queue_chk u_chk (

@@ -28,7 +28,8 @@ module bnq_adapt_chk (
     adapt_sing_done,
     adapt_sing_en_s10,
     adapt_hand_over,
-    adapt_cur_reset
+    adapt_cur_reset,
+    adapt_grad_copies
 );
 
   `include "bnq_defs.vh"
@@ -63,6 +64,7 @@ module bnq_adapt_chk (
   input logic adapt_sing_en_s10;
   input logic adapt_hand_over;
   input logic adapt_cur_reset;
+  input logic adapt_grad_copies;  // every group copy of the gradient flags equals stage 8
 
   localparam int TagEpoch = 1;
   localparam int CfgAdaptEn = 45;
@@ -187,6 +189,10 @@ module bnq_adapt_chk (
   a_sing_from_check :
   assert property (@(posedge clk) disable iff (!rst_n) adapt_sing |-> adapt_sing_done)
   else $error("bnq_adapt: singularity pulse without a finished check");
+
+  a_grad_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) adapt_grad_copies)
+  else $error("bnq_adapt: a group copy of the gradient valid or first flag differs from stage 8");
 
   a_hand_over_idle :
   assert property (@(posedge clk) disable iff (!rst_n) adapt_hand_over |-> !adapt_cur_reset)

@@ -21,5 +21,7 @@ bind bnq_mlp bnq_mlp_chk u_chk (
     .mlp_bank        (mlp_bank),
     .mlp_sat_in      (mlp_sat_in),
     .mlp_sat_hid     (mlp_sat_hid),
-    .mlp_sat_out     (mlp_sat_out)
+    .mlp_sat_out     (mlp_sat_out),
+    .mlp_shape_q     (mlp_shape_q[BNQ_SHP_INSH-1:0]),
+    .mlp_shape_next  (mlp_shape_next)
 );

@@ -21,7 +21,9 @@ module bnq_mlp_chk (
     mlp_bank,
     mlp_sat_in,
     mlp_sat_hid,
-    mlp_sat_out
+    mlp_sat_out,
+    mlp_shape_q,
+    mlp_shape_next
 );
 
   `include "bnq_defs.vh"
@@ -49,6 +51,8 @@ module bnq_mlp_chk (
   input logic [5:0] mlp_sat_in;
   input logic [BNQ_HID_CNT_W-1:0] mlp_sat_hid;
   input logic [BNQ_MLP_OUT_CNT_W-1:0] mlp_sat_out;
+  input logic [BNQ_SHP_INSH-1:0] mlp_shape_q;
+  input logic [BNQ_SHP_INSH-1:0] mlp_shape_next;  // the array decodes its layer settings from it
 
   localparam int Delay = 42;
   localparam int Depth = 5;
@@ -128,6 +132,10 @@ module bnq_mlp_chk (
   a_nocorr_zero :
   assert property (@(posedge clk) disable iff (!rst_n) mlp_valid && mlp_nocorr |-> (mlp_corr == '0) && (mlp_sat_in == '0))
   else $error("bnq_mlp: correction or input clips on a slot without correction");
+
+  a_shape_next :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 mlp_shape_q == $past(mlp_shape_next))
+  else $error("bnq_mlp: the shape register did not take the next shape given to the array");
 
   a_done_valid :
   assert property (@(posedge clk) disable iff (!rst_n) mlp_done |-> mlp_valid && !mlp_tag[0])
