@@ -451,18 +451,14 @@ module bnq_mlp_array #(
               end
             end
 
-            // one OR tree per sum bit
-            reg     [TILES*LINK_W-1:0] mlp_column;
-            reg     [      LINK_W-1:0] mlp_gather;
-            integer                    sum_bit;
-            integer                    source;
+            // OR of the selected tile links
+            reg     [LINK_W-1:0] mlp_gather;
+            integer              source;
 
             always @(*) begin
-              for (sum_bit = 0; sum_bit < LINK_W; sum_bit = sum_bit + 1) begin
-                for (source = 0; source < TILES; source = source + 1) begin
-                  mlp_column[sum_bit*TILES+source] = mlp_select[source] && mlp_link[(source+1)*LINK_W+sum_bit];
-                end
-                mlp_gather[sum_bit] = |mlp_column[sum_bit*TILES+:TILES];
+              mlp_gather = {LINK_W{1'b0}};
+              for (source = 0; source < TILES; source = source + 1) begin
+                mlp_gather = mlp_gather | ({LINK_W{mlp_select[source]}} & mlp_link[(source+1)*LINK_W+:LINK_W]);
               end
             end
 

@@ -98,19 +98,15 @@ module bnq_mlp_tile #(
     end
   endgenerate
 
-  // one OR tree per input bit
+  // OR of the picked chunks
   localparam SOURCES = COPIES * POSITIONS * CHUNKS;
-  reg     [SOURCES*CHUNK_W-1:0] mlp_column;
-  reg     [        CHUNK_W-1:0] mlp_act;
-  integer                       act_bit;
-  integer                       source;
+  reg     [CHUNK_W-1:0] mlp_act;
+  integer               source;
 
   always @(*) begin
-    for (act_bit = 0; act_bit < CHUNK_W; act_bit = act_bit + 1) begin
-      for (source = 0; source < SOURCES; source = source + 1) begin
-        mlp_column[act_bit*SOURCES+source] = mlp_pick[source*CHUNK_W+act_bit];
-      end
-      mlp_act[act_bit] = |mlp_column[act_bit*SOURCES+:SOURCES];
+    mlp_act = {CHUNK_W{1'b0}};
+    for (source = 0; source < SOURCES; source = source + 1) begin
+      mlp_act = mlp_act | mlp_pick[source*CHUNK_W+:CHUNK_W];
     end
   end
 
