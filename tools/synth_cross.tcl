@@ -114,11 +114,33 @@ foreach row $inside {
   }
 }
 
+# Each answer is kept in its own file and copied line by line. The report says "no path is found"
+# where no path is at or below the limit. Any other line that is not an endpoint is copied as
+# unparsed, so that the check fails on it.
+proc copy_answer {answer_file query_file} {
+  set channel [open $answer_file]
+  set lines [split [read $channel] "\n"]
+  close $channel
+  set channel [open $query_file a]
+  foreach line $lines {
+    if {[regexp {^Endpoint \S+, slack -?[0-9.]+, from \S+$} $line]} {
+      puts $channel $line
+    } elseif {[string trim $line] ne "" && $line ne "no path is found"} {
+      puts $channel "unparsed $line"
+    }
+  }
+  close $channel
+}
+
 set query_file $out_dir/queries.txt
+set answer_dir $out_dir/answers
+file mkdir $answer_dir
 set channel [open $query_file w]
 puts $channel "limit $limit"
 close $channel
+set index 0
 dict for {unit ends} $hidden {
+  incr index
   set outside [dict create]
   set pins {}
   foreach end $ends {
@@ -137,7 +159,8 @@ dict for {unit ends} $hidden {
   close $channel
   if {[llength $starts] > 0} {
     report_checks -from [dict values $outside] -to $pins -group_path_count [expr {[llength $pins] + 1}] \
-      -slack_max $limit -format end >> $query_file
+      -slack_max $limit -format end > $answer_dir/$index.txt
+    copy_answer $answer_dir/$index.txt $query_file
   }
 }
 set channel [open $query_file a]
