@@ -9,7 +9,8 @@ Usage:
 sdc writes a copy of the SDC whose clock period is MARGIN_PS shorter. units writes the table of module
 instances and units that the synthesis run reads to tell the unit of a cell. check reads the reports of
 that run: every endpoint at or below the bound with its worst path, then the queries from outside a unit
-into its endpoints whose worst path stays inside. A cell belongs to the deepest unit of the unit list
+into its endpoints whose worst path stays inside. Every crossing path found is written to
+REPORT_DIR/crossings.txt, the worst first. A cell belongs to the deepest unit of the unit list
 above it; the logic of the top and the ports belong to no unit, so every path that starts or ends there
 counts as crossing. At the shortened clock every crossing path must have no negative slack, which is
 the margin at the clock of the SDC.
@@ -141,14 +142,20 @@ def crossing(start_unit, end_unit):
     return start_unit != end_unit or start_unit in (TOP_UNIT, PORT_UNIT)
 
 
+def endpoint_row(line):
+    match = ENDPOINT_RE.match(line)
+    return (match.group(1), float(match.group(2)), match.group(3)) if match else None
+
+
 def read_endpoints(lines, path):
     rows = []
     for line in lines:
-        if line.startswith("Endpoint"):
-            match = ENDPOINT_RE.match(line)
-            if not match:
-                fail(f"unparsed line in {path}: {line}")
-            rows.append((match.group(1), float(match.group(2)), match.group(3)))
+        if not line.strip():
+            continue
+        row = endpoint_row(line)
+        if row is None:
+            fail(f"unparsed line in {path}: {line}")
+        rows.append(row)
     return rows
 
 
@@ -166,28 +173,34 @@ def check(design, report_dir):
     if "== end" not in query_lines:
         fail(f"{query_path} ends early, without its last line")
     limit = float(LIMIT_RE.match(query_lines[0]).group(1))
-    asked = set()
-    for line in query_lines:
+    asked = {}
+    extra = []
+    for line in query_lines[1:]:
         match = QUERY_RE.match(line)
+        row = endpoint_row(line)
         if match:
-            asked.add(match.group(1))
-        elif line.startswith("=="):
-            if line != "== end":
-                fail(f"unparsed line in {query_path}: {line}")
-    extra = read_endpoints(query_lines, query_path)
+            if match.group(1) in asked:
+                fail(f"{query_path} asks twice for the unit {match.group(1)}")
+            asked[match.group(1)] = int(match.group(2))
+        elif row is not None:
+            extra.append(row)
+        elif line.strip() and line != "== end":
+            fail(f"unparsed line in {query_path}: {line}")
 
     crossings = []
-    hidden = set()
+    hidden = {}
     for end, slack, start in rows:
         start_unit = design.unit_of(start)
         end_unit = design.unit_of(end)
         if crossing(start_unit, end_unit):
             crossings.append((slack, start, end, start_unit, end_unit))
         elif slack < limit:
-            hidden.add(end_unit)
-    missing = sorted(hidden - asked)
-    if missing:
-        fail(f"no query for the units {' '.join(missing)}")
+            hidden[end_unit] = hidden.get(end_unit, 0) + 1
+    if hidden != asked:
+        units = sorted(set(hidden) | set(asked))
+        counts = [f"{unit} {hidden.get(unit, 0)}/{asked.get(unit, 0)}" for unit in units
+                  if hidden.get(unit, 0) != asked.get(unit, 0)]
+        fail(f"endpoints to ask for and asked for differ (unit, to ask/asked): {', '.join(counts)}")
     for end, slack, start in extra:
         start_unit = design.unit_of(start)
         end_unit = design.unit_of(end)
@@ -200,6 +213,10 @@ def check(design, report_dir):
     if not crossings:
         fail("no crossing path at or below the bound, so the worst one is not known")
     crossings.sort()
+    with open(os.path.join(report_dir, "crossings.txt"), "w") as handle:
+        for slack, start, end, start_unit, end_unit in crossings:
+            handle.write(f"{slack:.1f} {design.module_of(start_unit)} {design.module_of(end_unit)} "
+                         f"{start} {end}\n")
     for slack, start, end, start_unit, end_unit in crossings[:20]:
         print(f"{slack:9.1f} ps  {design.module_of(start_unit)} -> {design.module_of(end_unit)}  "
               f"from {start} to {end}")
@@ -207,6 +224,13 @@ def check(design, report_dir):
     print(f"worst path between units: {slack:.1f} ps from {start} ({design.module_of(start_unit)}) "
           f"to {end} ({design.module_of(end_unit)})")
     below = [row for row in crossings if row[0] < 0.0]
+    pairs = {}
+    for slack, start, end, start_unit, end_unit in below:
+        pair = (design.module_of(start_unit), design.module_of(end_unit))
+        count, worst = pairs.get(pair, (0, slack))
+        pairs[pair] = (count + 1, min(worst, slack))
+    for (start_module, end_module), (count, worst) in sorted(pairs.items(), key=lambda item: item[1][1]):
+        print(f"negative: {count:6d} paths, worst {worst:7.1f} ps, {start_module} -> {end_module}")
     if below:
         fail(f"{len(below)} paths between units with negative slack at the shortened clock")
     print("PASS")
