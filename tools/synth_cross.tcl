@@ -12,21 +12,32 @@ set_design_rules -same_polarity
 set_thread_count $threads
 
 # SOURCES
-set files {}
-set options [list -top $top]
-set channel [open $file_list]
-foreach line [split [read $channel] "\n"] {
-  set line [string trim $line]
-  if {$line eq "" || [string match "#*" $line] || [string match "//*" $line]} {
-    continue
-  }
-  if {[regexp {^\+incdir\+(.+)$} $line -> folder]} {
-    lappend options -include $folder
-  } else {
-    lappend files $line
+# A file list may name another with -f (the test-chip list names the stream list).
+proc read_file_list {file_list} {
+  global files options
+  set channel [open $file_list]
+  set lines [split [read $channel] "\n"]
+  close $channel
+  foreach line $lines {
+    set line [string trim $line]
+    if {$line eq "" || [string match "#*" $line] || [string match "//*" $line]} {
+      continue
+    }
+    if {[regexp {^\+incdir\+(.+)$} $line -> folder]} {
+      lappend options -include $folder
+    } elseif {[regexp {^-f\s+(\S+)$} $line -> nested]} {
+      read_file_list $nested
+    } elseif {[string match "-*" $line] || [string match "+*" $line]} {
+      error "file list $file_list: unknown line $line"
+    } else {
+      lappend files $line
+    }
   }
 }
-close $channel
+
+set files {}
+set options [list -top $top]
+read_file_list $file_list
 foreach parameter $parameters {
   lappend options -parameter $parameter
 }
@@ -166,3 +177,38 @@ dict for {unit ends} $hidden {
 set channel [open $query_file a]
 puts $channel "== end"
 close $channel
+
+# WORST PATHS
+# The worst path of each class of crossing paths in the endpoint list, in full. A class is the pair
+# of start and end units without the indices of generate scopes and instance arrays.
+proc point_object {point} {
+  if {[string first "/" $point] < 0} {
+    return [get_ports $point]
+  }
+  return [get_pins $point]
+}
+
+set classes [dict create]
+foreach row $rows {
+  lassign $row end slack start
+  set start_unit [unit_of $start]
+  set end_unit [unit_of $end]
+  if {![crossing $start_unit $end_unit]} {
+    continue
+  }
+  regsub -all {\[[0-9]+\]} "$start_unit -> $end_unit" "" class
+  if {![dict exists $classes $class] || $slack < [lindex [dict get $classes $class] 0]} {
+    dict set classes $class [list $slack $start $end]
+  }
+}
+set path_file $out_dir/paths.txt
+set channel [open $path_file w]
+close $channel
+dict for {class worst} $classes {
+  lassign $worst slack start end
+  set channel [open $path_file a]
+  puts $channel "== class $class, slack $slack"
+  close $channel
+  report_checks -from [point_object $start] -to [point_object $end] -format full >> $path_file
+}
+
