@@ -215,7 +215,7 @@ def check(design, report_dir):
     crossings.sort()
     with open(os.path.join(report_dir, "crossings.txt"), "w") as handle:
         for slack, start, end, start_unit, end_unit in crossings:
-            handle.write(f"{slack:.1f} {design.module_of(start_unit)} {design.module_of(end_unit)} "
+            handle.write(f"{slack:.4f} {design.module_of(start_unit)} {design.module_of(end_unit)} "
                          f"{start} {end}\n")
     for slack, start, end, start_unit, end_unit in crossings[:20]:
         print(f"{slack:9.1f} ps  {design.module_of(start_unit)} -> {design.module_of(end_unit)}  "
