@@ -12,21 +12,32 @@ set_design_rules -same_polarity
 set_thread_count $threads
 
 # SOURCES
-set files {}
-set options [list -top $top]
-set channel [open $file_list]
-foreach line [split [read $channel] "\n"] {
-  set line [string trim $line]
-  if {$line eq "" || [string match "#*" $line] || [string match "//*" $line]} {
-    continue
-  }
-  if {[regexp {^\+incdir\+(.+)$} $line -> folder]} {
-    lappend options -include $folder
-  } else {
-    lappend files $line
+# A file list may name another with -f (the test-chip list names the stream list).
+proc read_file_list {file_list} {
+  global files options
+  set channel [open $file_list]
+  set lines [split [read $channel] "\n"]
+  close $channel
+  foreach line $lines {
+    set line [string trim $line]
+    if {$line eq "" || [string match "#*" $line] || [string match "//*" $line]} {
+      continue
+    }
+    if {[regexp {^\+incdir\+(.+)$} $line -> folder]} {
+      lappend options -include $folder
+    } elseif {[regexp {^-f\s+(\S+)$} $line -> nested]} {
+      read_file_list $nested
+    } elseif {[string match "-*" $line] || [string match "+*" $line]} {
+      error "file list $file_list: unknown line $line"
+    } else {
+      lappend files $line
+    }
   }
 }
-close $channel
+
+set files {}
+set options [list -top $top]
+read_file_list $file_list
 foreach parameter $parameters {
   lappend options -parameter $parameter
 }
@@ -114,11 +125,33 @@ foreach row $inside {
   }
 }
 
+# Each answer is kept in its own file and copied line by line. The report says "no path is found"
+# where no path is at or below the limit. Any other line that is not an endpoint is copied as
+# unparsed, so that the check fails on it.
+proc copy_answer {answer_file query_file} {
+  set channel [open $answer_file]
+  set lines [split [read $channel] "\n"]
+  close $channel
+  set channel [open $query_file a]
+  foreach line $lines {
+    if {[regexp {^Endpoint \S+, slack -?[0-9.]+, from \S+$} $line]} {
+      puts $channel $line
+    } elseif {[string trim $line] ne "" && $line ne "no path is found"} {
+      puts $channel "unparsed $line"
+    }
+  }
+  close $channel
+}
+
 set query_file $out_dir/queries.txt
+set answer_dir $out_dir/answers
+file mkdir $answer_dir
 set channel [open $query_file w]
 puts $channel "limit $limit"
 close $channel
+set index 0
 dict for {unit ends} $hidden {
+  incr index
   set outside [dict create]
   set pins {}
   foreach end $ends {
@@ -137,9 +170,45 @@ dict for {unit ends} $hidden {
   close $channel
   if {[llength $starts] > 0} {
     report_checks -from [dict values $outside] -to $pins -group_path_count [expr {[llength $pins] + 1}] \
-      -slack_max $limit -format end >> $query_file
+      -slack_max $limit -format end > $answer_dir/$index.txt
+    copy_answer $answer_dir/$index.txt $query_file
   }
 }
 set channel [open $query_file a]
 puts $channel "== end"
 close $channel
+
+# WORST PATHS
+# The worst path of each class of crossing paths in the endpoint list, in full. A class is the pair
+# of start and end units without the indices of generate scopes and instance arrays.
+proc point_object {point} {
+  if {[string first "/" $point] < 0} {
+    return [get_ports $point]
+  }
+  return [get_pins $point]
+}
+
+set classes [dict create]
+foreach row $rows {
+  lassign $row end slack start
+  set start_unit [unit_of $start]
+  set end_unit [unit_of $end]
+  if {![crossing $start_unit $end_unit]} {
+    continue
+  }
+  regsub -all {\[[0-9]+\]} "$start_unit -> $end_unit" "" class
+  if {![dict exists $classes $class] || $slack < [lindex [dict get $classes $class] 0]} {
+    dict set classes $class [list $slack $start $end]
+  }
+}
+set path_file $out_dir/paths.txt
+set channel [open $path_file w]
+close $channel
+dict for {class worst} $classes {
+  lassign $worst slack start end
+  set channel [open $path_file a]
+  puts $channel "== class $class, slack $slack"
+  close $channel
+  report_checks -from [point_object $start] -to [point_object $end] -format full >> $path_file
+}
+
