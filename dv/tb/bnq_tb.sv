@@ -1001,5 +1001,6 @@ module bnq_tb;
   `include "bnq_tb_tests.svh"
   `include "bnq_tb_tests_timing.svh"
   `include "bnq_tb_tests_reset.svh"
+  `include "bnq_tb_tests_blocks.svh"
 
 endmodule

@@ -608,6 +608,7 @@ task automatic run_test();
       if (!found) run_timing_test(found);
       if (!found) run_pause_test(found);
       if (!found) run_reset_test(found);
+      if (!found) run_blocks_test(found);
       if (!found) begin
         fail({"unknown test ", test_name});
         finish_test(0);
