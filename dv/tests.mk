@@ -1,6 +1,5 @@
 UNIT_TESTS :=
 TOP_TESTS :=
-KNOWN_FAIL := tb_blocks_reset_snap_m4 tb_blocks_reset_snap_m2 tb_blocks_reset_snap_m1 \
-	tb_blocks_reset_snap_short
+KNOWN_FAIL :=
 
 include $(sort $(wildcard dv/*/test.mk))

@@ -758,8 +758,8 @@ int bnq_model_apb_write(void *h, long long cycle, int addr_in, int data_in) {
     uint32_t old = m->ctrl;
     if (data & 4) counters_clear(m);
     m->ctrl = data & 0xB;
-    if (data & 8) bnq_mon_snap_write(&m->mon, cycle);
     if ((data & 2) && !(old & 2)) dp_reset_begin(m, cycle);
+    if (data & 8) bnq_mon_snap_write(&m->mon, cycle);
     if (!(data & 2) && (old & 2)) dp_reset_end(m, cycle);
     return 0;
   }
