@@ -1002,5 +1002,6 @@ module bnq_tb;
   `include "bnq_tb_tests_timing.svh"
   `include "bnq_tb_tests_reset.svh"
   `include "bnq_tb_tests_shape.svh"
+  `include "bnq_tb_tests_blocks.svh"
 
 endmodule
