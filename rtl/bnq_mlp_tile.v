@@ -47,7 +47,10 @@ module bnq_mlp_tile #(
   reg [ POSITION_W-1:0] mlp_position_q;
   reg [CHUNK_IDX_W-1:0] mlp_chunk_q;
   reg                   mlp_start_q;
-  reg [     COPY_W-1:0] mlp_copy_q;
+
+  // Every tile of a group registers the same copy number, and keep stops synthesis from merging
+  // those registers into one that drives the input select of several tiles.
+  (* keep = "true" *) reg [COPY_W-1:0] mlp_copy_q;
 
   always @(posedge clk) begin
     if (mlp_load_we) begin
