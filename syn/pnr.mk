@@ -25,7 +25,9 @@ PNR_UTILIZATION_bnq_adapt_tap := 15
 PNR_HOLD_MARGIN_bnq_cpr_metric := 10
 PNR_HOLD_MARGIN_bnq_cpr_bps := 10
 PNR_HOLD_MARGIN_bnq_mlp := 10
+PNR_HOLD_MARGIN_bnq_mlp_tile := 10
 PNR_HOLD_MARGIN_bnq_adapt_tap := 10
+PNR_HOLD_MARGIN_bnq_adapt := 10
 # The write data of bnq_tc_cap is selected once, from the port or the capture stage, and drives the
 # same pins of all eight memories. The far pins lost at least 14 and 20 ps of hold slack at BC between
 # the repair's global-route estimate and the routed layout, so 10 ps is not enough.
