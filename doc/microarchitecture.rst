@@ -250,6 +250,10 @@ equal registers back into one.
      - Decoded from the next shape (``mlp_shape_next``) and registered twice,
        so the post units see the settings in the same cycle as with one
        register.
+   * - ``mlp_copy_q`` of each tile
+     - one per tile (``bnq_mlp_tile``)
+     - Loaded every cycle from its group's copy number, so the copies of a
+       group are equal and would otherwise be merged.
    * - ``adapt_grad_valid_q``, ``adapt_grad_first_q``
      - one per group of 4 gradient taps (``bnq_adapt``)
      - Loaded from stage 7 of the control word, equal to its stage 8.
