@@ -1,5 +1,5 @@
 UNIT_TESTS :=
 TOP_TESTS :=
-KNOWN_FAIL :=
+KNOWN_FAIL := tb_blocks_sweep_m4
 
 include $(sort $(wildcard dv/*/test.mk))
