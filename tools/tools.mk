@@ -79,8 +79,8 @@ define EQ_JOB
 	  "budget_wall_s: 1800" > $(2)/job.yaml
 endef
 
-# $(call EQCHECK,folder)
-EQCHECK = cd $(1) && eqcheck --config job.yaml
+# $(call EQ_RUN,folder)
+EQ_RUN = cd $(1) && eqcheck --config job.yaml
 
 # PLACE AND ROUTE
 # The flow runs on the router with the synthesized netlist in place of its own synthesis. The caller
