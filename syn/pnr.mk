@@ -87,7 +87,7 @@ pnr-eq:
 	cp $(PNR_RESULTS)/6_final.v $(PNR_EQ_DIR)/in/net.v
 	cp -r $(PNR_SYNTH_DIR)/stages $(PNR_EQ_DIR)/in/stages
 	$(call EQ_JOB,$(PNR_UNIT),$(PNR_EQ_DIR))
-	$(call EQCHECK,$(PNR_EQ_DIR)) > $(PNR_EQ_DIR)/eq.log 2>&1; \
+	$(call EQ_RUN,$(PNR_EQ_DIR)) > $(PNR_EQ_DIR)/eq.log 2>&1; \
 		status=$$?; echo "equivalence of $(PNR_UNIT): exit $$status" | tee $(PNR_EQ_DIR)/result.txt; \
 		exit $$status
 
