@@ -835,6 +835,7 @@ Offset    Name          Access  Reset       Fields
                                             [7] SING, [8] SHORT, [9] APB
 0x014     ``IRQ_EN``    RW      0           one enable per ``ERR`` bit
 0x018     ``LATENCY``   RO      128         L in cycles
+0x01C     ``VERSION``   RO      0x100       [7:0] MINOR (0), [15:8] MAJOR (1)
 ========  ============  ======  ==========  ============================================
 
 ``STATUS.ACTIVE_BANK`` is the bank loaded in the MLP array, and reads 0 while

@@ -254,6 +254,7 @@ module bnq_csr_regs (
       BNQ_REG_ERR[15:2]: csr_local_rdata = {{(32 - BNQ_ERR_BITS) {1'b0}}, csr_err_q};
       BNQ_REG_IRQ_EN[15:2]: csr_local_rdata = {{(32 - BNQ_ERR_BITS) {1'b0}}, csr_irq_en_q};
       BNQ_REG_LATENCY[15:2]: csr_local_rdata = BNQ_LATENCY;
+      BNQ_REG_VERSION[15:2]: csr_local_rdata = {16'd0, BNQ_VERSION_MAJOR, BNQ_VERSION_MINOR};
       BNQ_REG_MODE[15:2]: csr_local_rdata = csr_mode_q;
       BNQ_REG_AGC[15:2]: csr_local_rdata = csr_agc_q;
       BNQ_REG_AGC_TARGET[15:2]: csr_local_rdata = csr_agc_target_q;

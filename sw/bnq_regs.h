@@ -3,6 +3,7 @@
 #define BNQ_REGS_H
 
 #define BNQ_ID_VALUE 0x424E5101u
+#define BNQ_VERSION_VALUE 0x00000100u /* release 1.0 */
 
 /* control and status */
 #define BNQ_REG_ID 0x0000u
@@ -12,11 +13,15 @@
 #define BNQ_REG_ERR 0x0010u
 #define BNQ_REG_IRQ_EN 0x0014u
 #define BNQ_REG_LATENCY 0x0018u
+#define BNQ_REG_VERSION 0x001Cu
 
 #define BNQ_CTRL_ENABLE (1u << 0)
 #define BNQ_CTRL_DP_RESET (1u << 1)
 #define BNQ_CTRL_CNT_CLEAR (1u << 2)
 #define BNQ_CTRL_SNAP (1u << 3)
+
+#define BNQ_VERSION_MINOR(v) ((v) & 0xFFu)
+#define BNQ_VERSION_MAJOR(v) (((v) >> 8) & 0xFFu)
 
 #define BNQ_COMMIT_GO (1u << 0)
 #define BNQ_COMMIT_RESTART (1u << 1)

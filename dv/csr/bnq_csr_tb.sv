@@ -420,6 +420,7 @@ module bnq_csr_tb;
     table_regs.push_back('{"ERR", 16'h010, W1C, 32'h0, 32'h0});
     table_regs.push_back('{"IRQ_EN", 16'h014, RW, 32'h0, 32'h0000_03FF});
     table_regs.push_back('{"LATENCY", 16'h018, RO, 32'd128, 32'h0});
+    table_regs.push_back('{"VERSION", 16'h01C, RO, 32'h0000_0100, 32'h0});
     table_regs.push_back('{"MODE", 16'h020, RW, 32'h0, 32'h0000_0033});
     table_regs.push_back('{"AGC", 16'h024, RW, 32'd256 << 16 | 32'd8 << 4 | 32'd1, 32'hFFFF_00F1});
     table_regs.push_back('{"AGC_TARGET", 16'h028, RW, 32'd32768, 32'h0000_FFFF});
@@ -494,8 +495,8 @@ module bnq_csr_tb;
   // TEST: UNMAPPED ADDRESSES
   task automatic test_unmapped();
     logic [15:0] holes[] = '{
-        16'h01C,
         16'h04C,
+        16'h050,
         16'h07C,
         16'h088,
         16'h08C,
@@ -593,7 +594,7 @@ module bnq_csr_tb;
       #0.2ns check(irq === 1'b0, $sformatf("irq off with ERR clear, enable %0d", b));
     end
     wr(16'h014, 32'h0);
-    rd(16'h01C, data, 1'b1);
+    rd(16'h04C, data, 1'b1);
     wr(16'h014, 32'h200);
     #0.2ns check(irq === 1'b1, "irq from ERR.APB");
     wr(16'h014, 32'h1FF);

@@ -13,6 +13,7 @@ enum {
   REG_ERR = 0x010,
   REG_IRQ_EN = 0x014,
   REG_LATENCY = 0x018,
+  REG_VERSION = 0x01C,
   REG_SHADOW = 0x020,
   REG_SHAPE = 0x080,
   REG_CNT = 0x100,
@@ -753,7 +754,7 @@ int bnq_model_apb_write(void *h, long long cycle, int addr_in, int data_in) {
   set_time(m, cycle);
   advance(m);
 
-  if (addr == REG_ID || addr == REG_STATUS || addr == REG_LATENCY) return 0;
+  if (addr == REG_ID || addr == REG_STATUS || addr == REG_LATENCY || addr == REG_VERSION) return 0;
   if (addr == REG_CTRL) {
     uint32_t old = m->ctrl;
     if (data & 4) counters_clear(m);
@@ -855,6 +856,8 @@ int bnq_model_apb_read(void *h, long long cycle, int addr_in, int *data) {
     v = m->irq_en;
   } else if (addr == REG_LATENCY) {
     v = LATENCY;
+  } else if (addr == REG_VERSION) {
+    v = 0x100u;
   } else if (addr >= REG_SHADOW && addr < REG_SHADOW + 4 * SH_N) {
     v = m->shadow[(addr - REG_SHADOW) >> 2];
   } else if (addr == 0x080 || addr == 0x084 || addr == 0x090 || addr == 0x094) {

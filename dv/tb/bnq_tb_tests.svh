@@ -61,6 +61,8 @@ task automatic reset_mid_traffic();
     fail($sformatf(
          "APB read after rst_n took until cycle %0d, reset ended in %0d", apb_cycle, released));
   if (value != BNQ_ID_VALUE) fail($sformatf("ID after rst_n reads 0x%h", value));
+  apb_read(BNQ_REG_VERSION, -1, value);
+  if (value != 32'h0000_0100) fail($sformatf("VERSION after rst_n reads 0x%h, not 1.0", value));
 endtask
 
 // Checks that the beat held during a reset is taken in the cycle after

@@ -2,6 +2,8 @@
 
 localparam BNQ_APB_ADDR_W = 16;
 localparam [31:0] BNQ_ID_VALUE = 32'h424E_5101;
+localparam [7:0] BNQ_VERSION_MAJOR = 8'd1;
+localparam [7:0] BNQ_VERSION_MINOR = 8'd0;
 
 // CONTROL AND STATUS
 localparam [15:0] BNQ_REG_ID = 16'h0000;
@@ -11,6 +13,7 @@ localparam [15:0] BNQ_REG_STATUS = 16'h000C;
 localparam [15:0] BNQ_REG_ERR = 16'h0010;
 localparam [15:0] BNQ_REG_IRQ_EN = 16'h0014;
 localparam [15:0] BNQ_REG_LATENCY = 16'h0018;
+localparam [15:0] BNQ_REG_VERSION = 16'h001C;
 
 localparam BNQ_CTRL_ENABLE = 0;
 localparam BNQ_CTRL_DP_RESET = 1;

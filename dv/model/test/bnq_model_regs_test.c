@@ -97,6 +97,10 @@ static void test_reset(void *m) {
   check("STATUS reset", 0x00C, read_reg(m, 0x00C, &err), 0);
   check("ERR reset", 0x010, read_reg(m, 0x010, &err), 0);
   check("LATENCY", 0x018, read_reg(m, 0x018, &err), 128);
+  check("VERSION", 0x01C, read_reg(m, 0x01C, &err), 0x100);
+  check("VERSION", 0x01C, err, 0);
+  check("VERSION write", 0x01C, write_reg(m, 0x01C, 0xFFFFFFFFu), 0);
+  check("VERSION after write", 0x01C, read_reg(m, 0x01C, &err), 0x100);
   for (size_t i = 0; i < sizeof(shadow) / sizeof(shadow[0]); i++) {
     char what[64];
     snprintf(what, sizeof(what), "%s reset", shadow[i].name);
