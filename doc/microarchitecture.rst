@@ -258,6 +258,22 @@ equal registers back into one.
      - one per group of 4 gradient taps (``bnq_adapt``)
      - Loaded from stage 7 of the control word, equal to its stage 8.
 
+Units
+-----
+
+Each unit is given below with its stages, memories and the slots it emits, in
+the order of the slot stream.
+
+Input to carrier recovery
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. units from bnq_in to bnq_cpr
+
+Network, output and control
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. units from bnq_mlp to bnq_csr
+
 Latency budget
 --------------
 
