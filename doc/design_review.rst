@@ -5,7 +5,9 @@ The plan was reviewed before design work by engineers who had no part in it.
 They were given only the requirements and the plan, worked concrete cases
 through it, and reported faults they could show. A second review of the plan
 found five more cases. Every fix below is part of the interface specification
-and the microarchitecture note.
+and the microarchitecture note. The last column of each table names the
+make target of every test or run that checks the case, and says so where no
+test drives it.
 
 Findings of the first review
 ----------------------------
@@ -31,15 +33,18 @@ Findings of the first review
        checked at exactly L), ``tb_burst_bound_m4``, ``tb_burst_bound_m2``,
        ``tb_burst_bound_m1`` and ``tb_burst_bound_n32`` (bursts at the bound
        and one cycle past it), ``tb_min_rate_burst``, ``tb_stream_tail``,
-       ``tb_late``, ``tb_drain``
+       ``tb_late`` (late beats counted), ``tb_drain`` (windows drained by
+       ``tlast``)
    * - Mode 4, W = 3, hidden widths 12 and 15: 384 weights, exactly at budget,
        but 25 tiles (400 MACs) in the 4x4 mapping, so the commit is refused.
      - high
      - The tile mapping is kept and the cost rule is stated as a deviation in
        the specification and the README. A MAC-exact mapping needs a select of
        about 132 inputs in front of each MAC.
-     - ``tb_budget`` in each mode, ``tb_corner_budget`` (one, two and three
-       hidden layers at and over the budget in each mode), ``csr_seed1``
+     - ``csr_seed1`` (this shape, refused for its tiles), ``tb_budget`` in
+       each mode (one tile over with fewer weights than the budget),
+       ``tb_corner_budget`` (one, two and three hidden layers at and over the
+       budget in each mode)
    * - A commit with a swap lands, a second commit is accepted one clock later
        and lands eight clocks later, before the first boundary has reached the
        output. Old-epoch symbols get new settings and a half-loaded array.
@@ -47,21 +52,27 @@ Findings of the first review
      - One epoch change in flight. ``BUSY`` holds until the boundary, or the
        last beat of the K window, has left the output; a commit meanwhile is
        refused with ``ERR.CMT_BUSY``.
-     - ``tb_commit``
+     - ``tb_commit``, ``csr_seed1`` (commits while pending and in flight),
+       ``formal`` (the ``accept_idle`` and ``busy_span`` proofs of
+       ``bnq_csr``)
    * - After a swap is accepted and before its frame start, software rewrites
        the target bank's shape to 80 tiles, and the swap loads it into 24-tile
        copies with no error.
      - high
      - A bank named by a pending or landed change is locked, and writes to it
        get ``PSLVERR``.
-     - ``tb_commit``, ``csr_seed1``
+     - ``tb_commit``, ``csr_seed1`` (bank and shape writes while a change is
+       pending and landed), ``formal`` (the ``locked_bank`` proof of
+       ``bnq_csr``)
    * - A datapath reset in the middle of a reload leaves half of each bank in
        the array, and after ``rst_n`` the array holds unknown weights.
      - high
      - After ``rst_n`` no bank is loaded and the MLP is disabled. After a
        datapath reset the active bank is reloaded under the K window.
-     - ``tb_resets``, ``tb_corner_dp_reset`` (a datapath reset during a
-       weight load and during a K window), ``mlp_seed1``
+     - ``tb_resets`` (``rst_n`` and a datapath reset in a K window),
+       ``tb_corner_dp_reset`` (a datapath reset during a weight load and
+       during a K window), ``mlp_seed1`` (datapath resets in the middle of a
+       reload)
    * - Mode 1 to mode 4 at a frame start: the last mode-1 beat holds the cutter
        for four clocks, the third new beat overruns and a 3-cycle backlog stays.
      - medium
@@ -75,8 +86,10 @@ Findings of the first review
      - medium
      - Unwrapping is silent. A slip is flagged only when a step between
        consecutive estimates reaches the programmable threshold near pi/4.
-     - ``cpr_slips``, ``acc_snr``, ``tb_corner_slip_m4``, ``tb_corner_slip_m2``
-       and ``tb_corner_slip_m1`` (pi/2 steps on a beat boundary)
+     - ``tb_corner_slip_m4``, ``tb_corner_slip_m2`` and ``tb_corner_slip_m1``
+       (steps of pi/2 on a beat boundary raise no flag, steps past the
+       threshold do), ``cpr_slips`` (flags against the model under strong
+       phase noise)
    * - Test-chip compare: blind recovery locks each polarization in any
        quadrant and CMA may swap X and Y, so a working engine reports an error
        rate near 1.
@@ -85,12 +98,14 @@ Findings of the first review
        assignments during the skip and locks the best, for each polarization
        on its own.
      - ``tc_cmp_rot`` (each of the eight rotation and assignment cases at the
-       test-chip top), ``tc_cmp_clean``, ``tcunit_seed1``
+       test-chip top), ``tc_cmp_clean``, ``tcunit_seed1`` (all 16 lock cases
+       against a reference comparator)
    * - A 32-bit accumulator plus a 32-bit bias wraps: 0x7FFFFFFF + 16,384.
      - medium
      - Bias is 24 bits. The worst sum is 36 x 16,384 + 2^23, well inside
        32 bits.
-     - ``tb_saturation``, ``mlp_seed1``
+     - ``tb_saturation`` and ``mlp_seed1`` (full-scale weights, and biases of
+       +-2^23 with junk in bits 31:24)
 
 Cases from the second review
 ----------------------------
@@ -109,14 +124,16 @@ Cases from the second review
      - fixed
      - Acceptance copies every shadow setting into a pending set, which alone
        is checked and loaded. Tap registers are locked while ``BUSY``.
-     - ``tb_review_shadow``
+     - ``tb_review_shadow``, ``csr_seed1`` (the set copied at acceptance, and
+       taps locked while ``BUSY``)
    * - A datapath reset while an epoch change is in flight left ``BUSY`` set
        forever and the settings of each unit undefined.
      - fixed
      - A landed epoch is current in every unit after the reset. Loops restart,
        the MLP reloads under the K window, and ``BUSY`` then falls. A commit
        still waiting for its frame start stays pending.
-     - ``tb_review_dp_reset``
+     - ``tb_review_dp_reset``, ``csr_seed1`` (a change in flight and a
+       pending commit through a datapath reset)
    * - In mode 1 with a source at one beat per clock in frames of 64 beats,
        every frame start meets a full buffer and is dropped, so a commit to
        mode 4 never lands.
@@ -129,7 +146,8 @@ Cases from the second review
      - fixed
      - The comparator resolves the rotation and polarization assignment again
        during the skip of every pass, and again after a slip flag.
-     - ``tc_cmp_loop`` (a quadrant change between passes), ``tc_cmp_slip``
+     - ``tc_cmp_loop`` (a quadrant change between passes), ``tc_cmp_slip``,
+       ``tcunit_seed1`` (slips, and a quadrant change at a pass start)
    * - Padding after ``tlast`` was undefined when the next stream follows in the
        next cycle: zero slots would add delay, and masking alone was not
        specified.
@@ -162,8 +180,10 @@ The medium cases changed rules, and the low ones changed wording only.
      - medium
      - ``t`` is the write that takes the bit from 0 to 1, a later such write
        starts the count again, and a write that keeps it at 1 changes nothing.
-     - ``csr_seed1``, ``csr_seed2``, ``drain_seed1``, the ``bnq_rst_drain``
-       proofs
+     - ``csr_seed1`` and ``csr_seed2`` (sets again during the drain, and a
+       write that keeps the bit at 1), ``drain_seed1``, ``tb_dp_reset_again``,
+       ``tb_dp_reset_again_m2`` and ``tb_dp_reset_again_m1``, ``formal`` (the
+       ``time`` and ``rules`` proofs of ``bnq_rst_drain``)
    * - A stream-port beat accepted in the cycle of a test-chip start lands a
        rate change, and the cycle of the start and the reach of the stream
        ports were not defined.
@@ -173,8 +193,12 @@ The medium cases changed rules, and the low ones changed wording only.
        ignored, with ``s_axis_tready`` low, from the next cycle until
        ``RUNNING`` falls. A rate change landed in the start cycle aborts the
        waiting run.
-     - every test-chip test checks ``s_axis_tready`` during a run; the landing
-       in the start cycle itself is not driven by a test
+     - ``tc_play_m4``, ``tc_play_m2`` and ``tc_play_m1`` (junk on the stream
+       ports during a run, and ``s_axis_tready`` checked low during every
+       test-chip run), ``tc_regs_timed`` (the start cycle), ``tcunit_seed1``
+       (a change of ``mode_rate`` in the cycle after the start aborts the
+       waiting run); a beat that lands a rate change in the start cycle at
+       the test-chip top is not driven by a test
    * - A commit pending at a test-chip start need not land on the first played
        beat (a reload in flight after a datapath reset, or a segment under 16
        beats).
@@ -182,8 +206,10 @@ The medium cases changed rules, and the low ones changed wording only.
      - It lands on the first played frame start that the landing rules allow,
        with the same outcome, and software checks ``STATUS.BUSY`` before a
        measured run.
-     - ``tc_commit_pending``; ``tc_commit_pending_dp`` is listed as a known
-       failure
+     - ``tc_commit_pending`` (a pending commit of another rate and of the
+       same rate), ``tc_commit_pending_dp`` (the same with a datapath reset
+       after the abort); a landing held past the first played beat is not
+       driven by a test
    * - A played beat that lands a rate change in the cycle of a ``DP_RESET``
        write is dropped by the reset, while the landing rule asked for a beat
        that is not dropped. ``CNT_OVERRUN`` did not say which drops it counts.
@@ -191,7 +217,9 @@ The medium cases changed rules, and the low ones changed wording only.
      - The landing rule reads "not dropped by an overrun", as the table of
        requests that meet already gave, and ``CNT_OVERRUN`` counts overruns
        only.
-     - not driven by a test
+     - ``tb_counter_dp_reset_1`` (``CNT_OVERRUN`` against the model after
+       datapath resets under traffic); a landing in the cycle of the
+       ``DP_RESET`` write is not driven by a test
    * - An abort cause in the 8 cycles after a run's last output beat was due
        gave both ``DONE`` and ``ABORTED``. A start written while a run runs
        was not defined.
@@ -200,19 +228,24 @@ The medium cases changed rules, and the low ones changed wording only.
        ``ABORTED`` is set. A cause after the cycle of an abort changes
        nothing. A start during a run neither starts a run nor sets
        ``REFUSED``.
-     - ``tc_rst_abort``, ``tc_commit_rate`` (exact ``ABORTED`` cycles); the
-       late cause itself is not driven by a test
+     - ``tc_rst_abort`` and ``tc_commit_rate`` (exact ``ABORTED`` cycles),
+       ``tcunit_seed1`` (a rate change after the cycle of an abort sets no
+       ``RATE_CHANGE``), ``tc_regs`` (a start written during a run); a cause
+       in the 8 cycles after the last output beat is not driven by a test
    * - A frame start that replaces the beat that landed a rate change could
        move the change of ``mode_rate``.
      - low
      - The change follows the first landing arrival and is not moved.
-     - not driven by a test
+     - ``inout_landing`` (a replacing frame start inherits the landing and
+       lands nothing again); the case is not driven at the engine's top
    * - The sentence on ``mode_rate`` after ``rst_n`` contradicted the reset
        rules, the ``MODE.RATE`` coding was not stated, and unlisted test-chip
        register bits were not defined.
      - low
      - Reworded. The coding and the rule for unlisted bits are stated.
-     - ``model_regs``, ``tc_regs``
+     - ``model_regs`` and ``csr_seed1`` (register tables), ``tb_resets``
+       (``mode_rate`` during and after ``rst_n``), ``tc_regs`` and
+       ``tcunit_seed1`` (unlisted test-chip bits)
    * - Register read and write timing was not stated for APB and only loosely
        for AXI, so the status bits could not be timed to the cycle.
      - low
@@ -220,11 +253,14 @@ The medium cases changed rules, and the low ones changed wording only.
        takes effect in its ``pready`` cycle. An AXI register read is read in
        cycle ``a+2`` on an idle read channel, and a write beat reaches the
        register in the cycle after its W handshake.
-     - ``tb_dp_status``, ``csr_seed1``, the exact ``DONE`` and ``ABORTED``
-       checks of the test-chip tests
+     - ``tb_dp_status`` and ``csr_seed1`` (APB reads aimed at their first
+       access cycle, and writes timed by ``pready``), ``tc_regs_timed`` (AXI
+       register writes under a timed read), and the timed ``TC_STATUS`` read
+       at the end of every test-chip run (for example ``tc_play_m4``)
    * - On a test chip whose stream ports are idle, a rate change can only be
        landed by a run, and the text gave no procedure.
      - low
      - The procedure is stated: a run that aborts with ``RATE_CHANGE``, a
        datapath reset, then the measured run.
-     - ``tc_commit_rate``
+     - ``tc_commit_pending_dp`` (this procedure with the stream ports idle),
+       ``tc_commit_rate`` (aborts with ``RATE_CHANGE``)
