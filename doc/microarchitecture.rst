@@ -240,9 +240,10 @@ equal registers back into one.
    * - ``mlp_copy_q``, ``mlp_we_q``, ``mlp_data_q``, ``mlp_position_q``,
        ``mlp_chunk_q``
      - one per group of 8 tiles (``bnq_mlp_array``)
-     - The copy number is decoded from the next rate, so the tiles see it in
-       the same cycle. A tile takes its weights a cycle after the word
-       arrives, well inside the K window.
+     - The copy number is decoded from the next rate (``mlp_rate_next``), so
+       the group register changes with ``mlp_rate_q`` and the register in
+       each tile one cycle later. A tile takes its weights a cycle after the
+       word arrives, well inside the K window.
    * - ``mlp_group_output_q``, ``mlp_group_shift_q``, ``mlp_group_round_q``,
        ``mlp_group_tanh_q``, ``mlp_group_mask_q``
      - one per group of 4 neurons, in front of its post unit
@@ -272,7 +273,368 @@ Input to carrier recovery
 Network, output and control
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-.. units from bnq_mlp to bnq_csr
+bnq_mlp
+^^^^^^^
+
+``bnq_mlp`` takes the slots of ``bnq_cpr`` and passes each one on to
+``bnq_out`` with its linear symbol and the network's correction, which
+``bnq_out`` adds. The unit also decides which slots the network serves, runs
+the reload (see Weight reload) and reports the three MLP saturation points.
+
+==================================  ===================================================
+Signal                              Meaning
+==================================  ===================================================
+``mlp_valid``, ``mlp_tag``          The slot, tag unchanged
+``mlp_lin``, ``mlp_slip``           ``cpr_data`` and ``cpr_slip`` of the slot
+``mlp_corr``                        Correction, zero for a slot without one and in the
+                                    lanes past the rate of the loaded network
+``mlp_nocorr``                      The slot gets no correction (pads included)
+``mlp_done``                        The slot completes an epoch change (Settings sets)
+``mlp_loaded``, ``mlp_bank``        ``STATUS.MLP_LOADED`` and the bank loaded or being
+                                    loaded
+``mlp_sat_in``                      ``MLP_IN`` clips of a slot with a correction, in the
+                                    cycle of that slot
+``mlp_sat_hid``, ``mlp_sat_out``    ``MLP_HID`` and ``MLP_OUT`` clips of one layer
+                                    position, three cycles after its result
+==================================  ===================================================
+
+The work is split among the sub-units as follows:
+
+==================  =============================================================
+Unit                Work
+==================  =============================================================
+``bnq_mlp``         Service decision and K window count, reload sequence, count
+                    enables, linear symbol store, correction store, output
+                    registers
+``bnq_mlp_window``  Input quantization (point ``MLP_IN``), a look-ahead queue of
+                    five slots, the last four symbols taken, the window of each
+                    copy
+``bnq_mlp_array``   The tiles and their links, load walker, bias registers,
+                    control groups, layer settings, gathers, post units, skewed
+                    layer buses and the saturation trees
+``bnq_mlp_tile``    One 4x4 INT8 tile with its input select, weights and
+                    partial-sum link
+``bnq_mlp_post``    Bias, rounding shift, saturation and activation of the four
+                    neurons of one group
+``bnq_mlp_count``   Adder tree that counts the set bits of a vector
+==================  =============================================================
+
+The array holds one copy of the network for each symbol lane of the loaded
+rate. In mode 4 copy ``c`` sits on tiles ``24c`` to ``24c+23``, in mode 2 the
+two copies take 48 tiles each and in mode 1 one copy takes all 96. A tile
+takes one chunk, the four INT8 values of one window symbol or of one group of
+the layer before, and adds its four products for each of its four neurons to
+the partial sums that the tile before it passes on ``mlp_link``. The tiles of
+one group form a run with one tile per input chunk, in the order of the bank
+layout, so a run is W tiles long in layer 1 and ``ceil(H/4)`` tiles in a
+layer fed by a layer of width H. Each group of each layer position and copy has a gather, which
+ORs the link of the tile that ends its run and feeds one ``bnq_mlp_post``.
+Chunk ``r`` reaches its tile through ``r`` registers (``mlp_skew_q``), in step
+with the partial sum.
+
+Only the selects and gathers that some legal shape reaches are built. The
+generated ``bnq_mlp_map.vh`` (``rtl/gen/gen_mlp_map.py``) lists them in
+``BNQ_MLP_SOURCE_OK`` and ``BNQ_MLP_END_OK``, with ``BNQ_MLP_ARRAY_MAX``, the
+longest sum over the layers of a legal shape of run length plus 3.
+
+Each tile word of a bank holds two tiles. The load walker steps twice per
+tile word and gives every tile its layer position, its chunk and the start of
+its run. A tile takes the word whose address is its local index (tile modulo
+24, 48 or 96 at the loaded rate) halved, so all copies load from the same
+word, and the tile that ends a run sets the select flop of its gather. The
+bias words go into 16 registers of 256 bits.
+
+Pipeline
+  A slot is quantized and written into the queue and the linear symbol store
+  in the cycle it arrives. The window takes it (``mlp_emit``) in the first
+  later cycle in which it is at the head and either its look-ahead is in the
+  queue (one, two or four slots in modes 4, 2 and 1), or a slot within that
+  look-ahead is a pad or of another segment, or the slot is a pad itself. Counted from that cycle ``e``,
+  with ``f_l = 1 + sum over l' <= l of (run_l' + 3)`` the result cycle of
+  layer position ``l`` and ``L`` the output position:
+
+  =================  ===============================  ==============================
+  Cycle              Registers                        Work
+  =================  ===============================  ==============================
+  ``e``              ``mlp_window_s1``                Window from the queue and the
+                                                      history, masked by segment
+                                                      and pad
+  run                ``mlp_chain_q``                  One tile a cycle
+  post ``_s1``       ``mlp_sum_s1``                   Gather
+  post ``_s2``       ``mlp_acc_s2``                   Sum, bias and rounding
+                                                      constant in 32 bits
+  post ``_s3``       ``mlp_act_s3``, ``mlp_corr_s3``  Shift, saturation to 8 or 12
+                                                      bits, activation, clip flags
+  ``e + f_L``        correction store                 Result written
+  ``e + 40``         ``mlp_valid_pipe``               Both stores read
+  ``e + 42``         ``mlp_*_q``                      Output registers
+  =================  ===============================  ==============================
+
+  The delay is thus 43 cycles from the arrival of the slot that closes the
+  window, in every mode and for every shape. At one slot per cycle it is 44,
+  45 and 47 cycles from the slot itself in modes 4, 2 and 1.
+
+Memories
+  =====================  ================  ==========  =========================  ==============================
+  Store                  Wrapper           Words x     Macros                     Rule
+                                           bits
+  =====================  ================  ==========  =========================  ==============================
+  Linear symbol store    ``bnq_ram_1r1w``  64 x 219    4 ``fakeregfile_64x64``    Written on arrival, read in
+  (symbols, tag, slip,                                                            slot order at ``e + 40``, with
+  16 clip flags)                                                                  fewer than 64 slots between
+                                                                                  the pointers
+  Correction store       ``bnq_ram_1r1w``  64 x 192    3 ``fakeregfile_64x64``    Written every cycle at
+                                                                                  ``mlp_time_q``, read 1 to 29
+                                                                                  words behind it
+  =====================  ================  ==========  =========================  ==============================
+
+  The correction store pads every shape to the longest legal one. It is read
+  at ``mlp_time_q - mlp_corr_back_q`` with ``mlp_corr_back_q = 40 - f_L``, so
+  the longest legal shape (``f_L = BNQ_MLP_ARRAY_MAX + 1``) leaves one cycle
+  between write and read. The tile weights, the bias registers, the gather
+  selects and the window queue are flops.
+
+Service and reload
+  At an ``ESTART`` data slot the unit reloads or unloads as the interface
+  specification (Weight banks and the K window) requires, from ``MLP_EN``,
+  ``MLP_BANK`` and ``RATE`` of that slot's set and the loaded bank and rate.
+  ``mlp_kwin_count_q`` counts the data slots of the K window from the boundary
+  slot. A data slot is live when its set enables the network, a network is
+  loaded or loading and the slot is past the K window. The reload runs
+  through three states:
+
+  ==============  ==============================================================
+  State           Action
+  ==============  ==============================================================
+  ``RL_DRAIN``    43 cycles after the take of the boundary slot, so that every
+                  slot taken before it has left the array and the stores
+  ``RL_REQUEST``  Waits for ``wmem_load_busy`` low, takes the bank's shape and
+                  the rate (``mlp_shape_q``, ``mlp_rate_q``) and pulses
+                  ``mlp_load_req``
+  ``RL_STREAM``   Passes the words to the array, ``mlp_loaded`` at the last
+  ==============  ==============================================================
+
+Settings
+  ``RATE`` of the set of each arriving slot sets its look-ahead and window
+  layout. ``MLP_EN``, ``MLP_BANK`` and ``RATE`` of the set of a taken
+  ``ESTART`` slot decide the reload. W and INSH of the loaded shape drive the
+  window, and the other shape fields the array.
+
+Size parameters
+  ``TILES`` (default 96) builds tiles 0 to ``TILES - 1`` in ``bnq_mlp`` and
+  ``bnq_mlp_array``, and ``bnq_mlp_tile`` finds its wired inputs in the map by
+  its index ``TILE`` (default 0). ``bnq_mlp_count`` counts ``2^LEVELS`` bits
+  into ``COUNT_W`` bits (defaults 7 and 8). ``bnq_mlp`` uses it with 4 and 6
+  for the clip flags of a slot and ``bnq_mlp_array`` with 7 and 8 for each
+  layer position.
+
+We note these rules for a designer who reuses the unit:
+
+- The loaded shape and rate change 45 cycles after the take of the boundary
+  slot, when slots of the new epoch are already quantized with the old INSH.
+  This is exact only because those slots lie in the K window, and the first
+  live slot and the symbols its window reaches back to arrive later.
+- With the weight memory free at the request, the last word arrives 110
+  cycles after the take of the boundary slot, well inside the K window, which
+  lasts at least K cycles. Anything that keeps ``bnq_wmem`` busy at the
+  request eats into that margin.
+- The select maps, the network timing and the budget of ``bnq_csr_check``
+  assume 96 tiles. A smaller ``TILES`` is for trial layouts and gives no
+  result for a shape that reaches a missing tile.
+- ``mlp_sat_hid`` and ``mlp_sat_out`` are not aligned with the slot on
+  ``mlp_valid``. Each layer position is counted in its own tree in the cycle
+  its result is ready for a live slot, which the counters accept because no
+  count of one cycle is split.
+
+bnq_wmem
+^^^^^^^^
+
+``bnq_wmem`` holds the two weight banks and serves the register port of
+``bnq_csr`` and the reload of ``bnq_mlp`` (see Register side ports and Weight
+reload). Each bank is one ``bnq_ram_sp`` of 64 words of 256 bits, built of one
+``fakeram7_64x256``. The macro has one port and no lane enable, so in any
+cycle a bank is read for the streamer or accessed for the register port, and
+every register write is a read-modify-write of one word. The unit has no
+parameters, and the bank contents are kept through both resets.
+
+The register port takes one access at a time:
+
+============  ==================================================================
+State         Action
+============  ==================================================================
+``OP_IDLE``   Takes ``csr_wm_req`` with bank, word, lane and data
+``OP_READ``   Waits while the streamer reads that bank, then reads the word
+``OP_DATA``   The old word is on the RAM output. A write merges its 32-bit lane
+              and writes the word back in this cycle
+============  ==================================================================
+
+``wm_ack`` follows ``OP_DATA`` by one cycle, so an access is answered 3 cycles
+after ``csr_wm_req`` at the earliest, with the lane read or 0 for a write.
+
+The streamer has priority over the register port, except over a write that is
+already in ``OP_DATA`` on the same bank. A request sets a pending flag, and the
+next cycle reads word 0, or the cycle after when such a write finishes first.
+Words then follow one per cycle. ``wmem_load_valid`` and ``wmem_load_addr``
+are flops of the read cycle and ``wmem_load_data`` comes straight from the RAM
+output, so word 0 is on the bus two cycles after ``mlp_load_req``. A request
+during a stream restarts it from word 0. ``wmem_load_busy`` covers the pending
+flag, the reads and the last word on the bus.
+
+bnq_out
+^^^^^^^
+
+``bnq_out`` adds the correction to the linear symbol, requantizes (point
+``OUT``), packs the data slots into beats and releases them at L (see
+Release). It raises ``out_beat``, ``out_late`` and ``out_epoch_done`` in the
+cycle a beat is on ``m_axis``, gives ``out_beat_epoch`` and ``out_beat_estart``
+with it, and reports the clips of a slot on ``out_sat`` two cycles after the
+slot. Counted from the cycle ``R`` of a slot on ``mlp_valid``:
+
+=========  ======================================  ===================================
+Cycle      Registers                               Work
+=========  ======================================  ===================================
+``R``      ``out_o_s1``, ``out_clip_s1``, ``_s1``  ``v + c`` with the rounding
+           slot flags                              constant, shift by ``OUT_SHIFT``,
+                                                   saturation to 10 bits
+``R+1``    ``out_beat_data_q``, ``out_pos_q``      Merge into the beat, write of a
+                                                   complete beat into the release
+                                                   buffer
+``R+2``    release buffer                          Read of the next beat when the
+                                                   head is free
+``R+3``    ``out_head_valid_q``                    Head beat and its release decision
+``R+4``    ``out_valid_q``, ``m_axis_*``           Output registers
+=========  ======================================  ===================================
+
+A beat leaves 4 cycles after its last slot at the earliest and otherwise
+waits in the release buffer for its stamp. A slot with ``BEAT`` starts a beat,
+and the beat is complete at slot ``4/S - 1`` of the slot's rate. ``SOF`` and
+``ESTART`` of the beat come from its first slot, ``SAT``, ``SLIP``, ``NOCORR``
+and the done mark from any of its slots. Pads are never packed.
+
+=================  ================  ==========  ==========================  ================================
+Store              Wrapper           Words x     Macros                      Rule
+                                     bits
+=================  ================  ==========  ==========================  ================================
+Release buffer     ``bnq_ram_1r1w``  128 x 168   3 ``fakeregfile_128x64``    Read only while a beat is
+(tdata, tuser,                                                               stored, so never the word being
+tlast, done,                                                                 written
+epoch, estart)
+Stamp queue        flops             128 x 16                                Holds the cycle before the beat
+                                                                             is due, read combinationally at
+                                                                             the head
+=================  ================  ==========  ==========================  ================================
+
+Both stores cover L at one beat per cycle. ``OUT_SHIFT`` and ``RATE`` come
+from the set of each slot, and the unit has no parameters. ``drain_hold``
+gates ``m_axis_tvalid`` and the three events combinationally (see Resets), and
+the datapath reset then empties both stores.
+
+bnq_mon
+^^^^^^^
+
+``bnq_mon`` holds the event and saturation counters and the sub-units
+``bnq_mon_est`` (quality estimates) and ``bnq_mon_snap`` (snapshot). None of
+them has parameters or memories. Each counter adds its increment at the end of
+the cycle in which the unit raises it, saturates at the top, and clears on
+``csr_cnt_clear``, which wins over an increment in the same cycle.
+
+==============================  =============================================
+Counter                         Increment
+==============================  =============================================
+``CNT_OVERRUN``                 ``in_overrun``
+``CNT_LATE``                    ``out_late``
+``CNT_SLIP_X``, ``CNT_SLIP_Y``  ``cpr_slip[0]``, ``cpr_slip[1]`` of a data
+                                slot on ``cpr_valid``
+``CNT_SING``                    ``adapt_sing``
+``CNT_SHORT``                   ``in_short``
+``CNT_BEATS_IN``                ``in_beat``
+``CNT_BEATS_OUT``               ``out_beat``
+``CNT_SAT[p]``                  The ``*_sat_*`` port of the point. ``LOOP``
+                                adds ``in_sat_loop``, ``adapt_sat_loop`` and
+                                ``cpr_sat_loop``
+==============================  =============================================
+
+``mon_sat_evt`` (any clip) and ``mon_slip_evt`` are registered once on their
+way to ``ERR``. The counters read from a table of 32 words indexed by
+``csr_mon_addr``.
+
+``bnq_mon_est`` works on each beat that leaves, in the stages below. The
+constants of the slicer (the unit ``u``, its mask and limit, the outer level
+and the offset of R) are registered from each settings set, one cycle behind
+the set. This is safe because a set never changes under a beat that uses it
+(see Settings sets).
+
+=============  ==========================================================
+Stage          Work
+=============  ==========================================================
+``_s0``        Block position, slicing error of the 16 components
+``_s1``        Error registers
+``_s2``        Squares
+``_s3``        Sum of four squares per polarization and half beat
+``_s4``        40-bit block sums, copied at the last beat of the block
+``_s5``        Leading one and the six bits below it
+``_s6``        ``R = K - LE``
+result         SNR and EVM into ``MON_X``, ``MON_Y``, ``SEQ`` and ``VALID``
+=============  ==========================================================
+
+The block position ``est_count_q`` counts beats and restarts at a beat with
+``out_beat_estart`` and at the first beat after ``rst_n`` or a ``MON_CTRL``
+write (``est_restart_q``). ``TLOG`` and ``TEXP`` are the functions of the
+generated ``bnq_mon_tables.vh`` (``rtl/gen/gen_mon_tables.py``).
+
+``bnq_mon_snap`` is armed by ``csr_snap`` and busy from the beat that takes
+the mark until the last field is stored, and it stores a field only while
+busy. ``mon_snap_arm`` is also high in the cycle of ``csr_snap``, so a beat of
+that cycle takes the mark. The start of the datapath reset is the first cycle
+with ``dp_rst_n`` low, and a ``csr_snap`` of that cycle arms again. The
+fields are 60 taps of 24 bits, the NCO phase and frequency and the two
+unwrapped phases. The tap page maps word ``16f + k`` to tap ``15f + k`` of the
+stored bus and reads 0 at ``k = 15``. The three strobes come from three units
+in no fixed order, and the unit does not depend on it.
+
+bnq_csr
+^^^^^^^
+
+``bnq_csr`` is the register file. It keeps the shadow settings, the two
+settings sets and the epoch state, and drives the side ports described under
+Register side ports. The split among ``bnq_csr_apb``,
+``bnq_csr_regs`` and ``bnq_csr_epoch`` is given there, and ``bnq_csr_check``
+sits inside ``bnq_csr_regs``. ``bnq_csr`` itself only forms ``irq``,
+``csr_mon_addr`` and ``csr_tap_word``. There are no parameters and no
+memories, and the widths and offsets are those of ``bnq_regs.vh``.
+
+``bnq_csr_apb`` decodes the address in the setup phase into a kind (local,
+tap, tap snapshot, monitor, bank or unmapped). ``VERSION`` at 0x01C decodes as
+a local register, and ``bnq_csr_regs`` returns ``BNQ_VERSION_MAJOR`` and
+``BNQ_VERSION_MINOR`` for it, as it returns ``BNQ_ID_VALUE`` and
+``BNQ_LATENCY`` for ``ID`` and ``LATENCY``. The access phase then takes, from
+its first cycle:
+
+==========================================  ==============  ======================
+Access                                      Wait states     Read data
+==========================================  ==============  ======================
+Write other than ``COMMIT`` and bank words  0
+Locked bank or shape write, tap write       0
+while ``BUSY``, unmapped write
+(``PSLVERR``)
+Read other than bank words                  1               ``csr_prdata_q`` from
+                                                            the first access cycle
+``COMMIT`` write                            3
+Bank read or write                          5, more while   ``wm_rdata``
+                                            that bank
+                                            streams
+==========================================  ==============  ======================
+
+The ``COMMIT`` write waits for ``bnq_csr_check``, which judges the shadow
+registers in three stages (tile groups per layer, tiles per layer, total
+against the mode's budget of 24, 48 or 96 tiles), with the range checks
+carried alongside. The access holds until the checks of its own first cycle
+reach the end, and ``COMMIT_LAST_STEP`` must follow that depth.
+
+``csr_shape0``, ``csr_shape1`` and ``csr_taps`` are the shadow registers
+themselves, not copies made at acceptance. The bank locks of
+``bnq_csr_epoch`` and the tap lock while ``BUSY`` keep them as they were
+checked, so a design that drops those locks must capture them at acceptance.
 
 Latency budget
 --------------
@@ -292,12 +654,21 @@ which run on their own ``bnq_rst_sync``:
   ``bnq_tc_axi_rd`` reads beats and queues them for R;
 - ``bnq_tc_ctrl``, the registers and the run control;
 - ``bnq_tc_play``, the playback memory and sequencer;
-- ``bnq_tc_cap``, the capture memory and writer, with the comparator
-  ``bnq_tc_cmp``.
+- ``bnq_tc_cap``, the capture memory, the capture writer and the reference
+  reader, with the comparator ``bnq_tc_cmp``.
 
 The engine's input comes from ``bnq_tc_play`` while ``tc_play_busy`` is high,
 and from the ``s_axis`` ports otherwise. The engine's ``mode_rate`` goes out on
-the port of the same name and into ``bnq_tc_ctrl`` as ``tc_mode_rate``.
+the port of the same name and into ``bnq_tc_ctrl`` as ``tc_mode_rate``. The
+test-chip units have no parameters, and their widths, address map and register
+fields are the localparams of ``bnq_tc_defs.vh``.
+
+Each ``bnq_tc_axi_addr`` takes a burst when either of its two places is free,
+and samples ``tc_<m>_busy`` for it at that handshake. The burst checks are
+made on the waiting burst as it becomes active, and the response they give
+holds for every beat. The active burst steps its address inside its 4 KiB
+page by its type and gives each beat its word, lane and byte lanes, with the
+marks that the write side uses for merging.
 
 Run control
 ~~~~~~~~~~~
@@ -343,18 +714,22 @@ Playback
 ~~~~~~~~
 
 ``bnq_tc_play`` issues one memory read every ``4/S`` cycles for the ``S`` of
-``tc_rate``, from ``tc_run_start`` until the last beat of the last pass, with
-no gap at a pass end. The word is in the read register two cycles after the
-read, and the beat is presented from a register in the next cycle, with
-frame start on beat 0 of every pass and ``tlast`` on the last beat of the run.
-``tc_play_tvalid`` is that register gated by ``!tc_run_abort``, so no beat
+``tc_rate``, from the cycle after ``tc_run_start`` until the last beat of the
+last pass, with no gap at a pass end. The word is in the read register two
+cycles after the read, and the beat is presented in that same cycle, with
+``tdata`` straight from the read register and ``tvalid``, frame start and
+``tlast`` from flops. Frame start is set on beat 0 of every pass and ``tlast``
+on the last beat of the run. ``tc_run_start`` comes two cycles after the
+accepted start write at the earliest, so the first beat reaches the engine
+five cycles after that write at the earliest.
+``tc_play_tvalid`` is the ``tvalid`` flop gated by ``!tc_run_abort``, so no beat
 reaches the engine in the cycle of an abort, while the beat of the cycle of
 the cause is still presented. The abort also stops the reads and drops the
 beats in flight. Both terms of the gate are flops, so no path runs from the
 engine's ``mode_rate`` or ``s_axis_tready`` to its ``s_axis_tvalid`` within a
 cycle.
 ``tc_play_first`` and ``tc_play_last`` mark the first and last played beats of
-the run, in the cycle the engine takes them.
+the run, in the cycle they are presented to the engine.
 
 Capture and compare
 ~~~~~~~~~~~~~~~~~~~
@@ -396,8 +771,15 @@ output beat, with ``POL_W = 2 * BNQ_OUT_W`` and
 Memory ports
 ~~~~~~~~~~~~
 
+Each memory is 2,048 words of 256 bits, built of eight ``bnq_ram_sp`` of 256
+words, one ``fakeram7_256x256`` each, selected by word address bits 10:8. The
+macros have one port, so a memory does one read or one write per cycle.
+
 Each memory has one port from ``bnq_tc_axi`` to its owner, which connects it
-to the RAM whenever no run uses the memory.
+to the RAM whenever the run does not hold the memory. ``bnq_tc_play`` holds it
+from the cycle after ``tc_run_start`` through its last read, and
+``bnq_tc_cap`` from the cycle after ``tc_run_start`` through the cycle of
+``tc_cap_done`` or of the abort, for a run with ``CAPTURE`` or ``COMPARE``.
 
 ==================  =====  ======================================================
 Signal              Width  Timing
@@ -427,9 +809,10 @@ that the address unit gives for the beat (from its address to the end of its
 size-aligned container), then enters a 256-bit word buffer with a byte
 mask. The beats of a burst that fall in one word, one after another, share the
 buffer. The buffer is written when the burst leaves the word. The old word is
-read when the first beat enters, unless the run of beats covers the word by
-address (full beats from lane 0 with at least four beats left), and it is read
-at the end when the strobes left a gap. The old word fills the bytes that no
+read when the first beat enters, or in the next cycle when the buffer was
+still being written, unless the run of beats covers the word by address
+(8-byte beats from lane 0 with at least four beats left). It is read at the
+end when the strobes left a gap. The old word fills the bytes that no
 beat wrote, and the write waits for it, so an INCR burst of full aligned beats
 needs no read and moves one beat per clock. A run that needs the old word costs
 about three cycles.
@@ -438,7 +821,9 @@ A read beat to a word with beats not yet written waits. If the write burst is
 stalled inside that word, the buffer is written early, so a master that waits
 for read data before it sends more write data cannot lock the slave. A read
 beat to the register region waits while a register write is pending. The B
-response is queued when the last beat has entered the buffer.
+response is queued when the last beat leaves the beat register, into the
+buffer or to the registers. The B queue holds two responses, and a last beat
+waits in the beat register while it is full.
 
 Reads
 ~~~~~
