@@ -27,11 +27,14 @@ with the tag unchanged. Nothing is lost or duplicated.
 =====  ===========  ===========================================================
 Bit    Name         Meaning
 =====  ===========  ===========================================================
-0      ``PAD``      Drain slot after a ``tlast``. Data is zero, it never reaches
-                    an output beat and no loop counts it
+0      ``PAD``      Drain slot after a ``tlast`` or at the start of the drain
+                    of the datapath reset. Data is zero, it never reaches an
+                    output beat and no loop counts it
 1      ``EPOCH``    Epoch parity, selects ``csr_cfg0`` or ``csr_cfg1``
-2      ``SEG``      Segment parity; a window masks values whose parity differs
-                    from its centre's
+2      ``SEG``      Segment parity. The windows of ``bnq_mimo`` and ``bnq_mlp``
+                    mask values whose parity differs from their centre's.
+                    ``bnq_cpr_bps`` counts segments from ``SSTART`` and
+                    ``ESTART`` instead
 3      ``SOF``      First slot of a beat with frame start
 4      ``BEAT``     First slot of an input beat
 5      ``LAST``     Last slot of an honoured ``tlast`` beat
@@ -94,11 +97,14 @@ Taps
 which a slot's window is complete, and gives ``mimo_regr`` for it in the same
 cycle. The multiply of that slot uses ``adapt_taps`` as it is in cycle ``t+1``.
 ``bnq_adapt`` changes ``adapt_taps`` only at the edge that ends a cycle with a
-take, when that slot is due an update, a load or a rebuild. Pads are taken and
-ignored by ``bnq_adapt``.
+take, when that slot is due a load or an update. A Y rebuild after a
+singularity lands as part of its block's update. Pads are taken and ignored by
+``bnq_adapt``.
 
-``bnq_adapt`` pairs each data slot's ``mimo_data`` lane 0 (the CMA or RDE
-error) and each ``cpr_fb_ref`` (the DD error) with its regressor in slot order.
+``bnq_adapt`` pairs each data slot's ``mimo_data`` lane 0 with its regressor in
+slot order. A slot of an epoch with ``DD.EN`` first waits for its
+``cpr_fb_ref``, which gives the DD error. ``cpr_fb_ref`` of a pad or of an
+epoch without ``DD.EN`` is not used.
 
 Release
 -------
@@ -183,7 +189,8 @@ Resets
 ``bnq_rst_sync`` releases ``rst_n``. ``bnq_csr``, ``bnq_wmem`` and ``bnq_mon``
 run on that reset. ``bnq_mon_snap`` watches ``csr_dp_rst_n`` to disarm a
 snapshot when the datapath reset starts. ``csr_dp_rst_n`` is a flop in
-``bnq_csr``, low while the synchronized reset is low or ``CTRL.DP_RESET`` is 1.
+``bnq_csr``, low while the synchronized reset is low, in the first cycle after
+it rises, and while ``CTRL.DP_RESET`` is 1.
 
 ``bnq_rst_drain`` turns it into the reset of the datapath units,
 ``drain_dp_rst_n``. Take ``t`` as the cycle of the write that sets
@@ -267,7 +274,673 @@ the order of the slot stream.
 Input to carrier recovery
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-.. units from bnq_in to bnq_cpr
+bnq_top
+^^^^^^^
+
+``bnq_top`` connects the units and holds no state of its own. Its only logic
+is ``mode_rate``, which selects the ``RATE`` field of ``csr_cfg0`` or
+``csr_cfg1`` by ``csr_epoch``, so it is a decode of flops. ``csr_enable`` of
+``bnq_csr`` is left open, and the enable reaches ``bnq_rst_drain`` as
+``csr_input_open_next``. The defaults of every unit's size parameters build
+the full design, and ``bnq_top`` overrides none of them.
+
+The units run on three resets:
+
+====================  =========================================================
+Reset                 Units
+====================  =========================================================
+``rst_sync_n``        ``bnq_csr``, ``bnq_rst_drain``, ``bnq_wmem``, ``bnq_mon``
+``drain_dp_rst_n``    ``bnq_in``, ``bnq_mimo``, ``bnq_adapt``, ``bnq_cpr``,
+                      ``bnq_mlp``, ``bnq_out``, and ``bnq_wmem`` on its
+                      ``dp_rst_n``
+``csr_dp_rst_n``      ``bnq_rst_drain``, and ``bnq_mon`` on its ``dp_rst_n``
+====================  =========================================================
+
+Reset units
+^^^^^^^^^^^
+
+``bnq_rst_sync`` is two flops that ``rst_n`` clears asynchronously and that
+shift in a one. ``rst_sync_n`` is the second flop, so it rises at the second
+clock edge after ``rst_n`` rises. The unit has no parameters.
+
+``bnq_rst_drain`` is a machine of three states (idle, drain, reset) with an
+age count. The timing it gives is stated under Resets above. Its flops are:
+
+==========================  ===================================================
+Flop                        Contents
+==========================  ===================================================
+``drain_state_q``           Idle, drain or reset
+``drain_age_q``             Cycles since the cycle after the latest set,
+                            saturating at ``BNQ_DP_DRAIN + 1``. Reset
+                            saturated, so nothing drains after ``rst_n``
+``drain_armed_q``           ``csr_dp_rst_n`` of the last cycle. A set is a
+                            fall of ``csr_dp_rst_n``
+``drain_reset_seen_q``      The reset state held in the last cycle
+``drain_dp_rst_n_q``        Next state other than reset, drives
+                            ``drain_dp_rst_n``
+``drain_ready_q``           Next state idle and ``csr_input_open_next``,
+                            drives ``drain_ready``
+==========================  ===================================================
+
+``drain_hold`` is a decode of ``csr_dp_rst_n`` and the state flop, not a flop.
+The machine leaves the reset state only after a cycle in which it already held
+that state, so the datapath reset lasts at least two cycles and the bound
+checkers of the datapath units see it at a sampling edge. The drain length is
+``BNQ_DP_DRAIN`` in ``bnq_defs.vh``. The age count is 9 bits wide, and a
+longer drain must widen it.
+
+bnq_in
+^^^^^^
+
+``bnq_in`` takes the input beats, keeps the stream, segment and landing state,
+cuts each beat into slots, tags them, adds the drain pads and scales both
+polarizations in two ``bnq_agc``, one per polarization. It holds two beat
+places in flops, the cutter place and the waiting place (256 data bits, 8 flag
+bits and a 16-bit stamp each), and no memory. It has no size parameters.
+
+=================  ======================  ====================================
+Cycle              Registers               Work
+=================  ======================  ====================================
+arrival            stream state,           Accept, replace or drop, landing,
+                   ``in_cut_*_q``,         segment count, ``tlast`` honoured or
+                   ``in_wait_*_q``         short, beat record
+cut                ``in_cut_slot_q``       One slot per cycle, tag, samples of
+                                           the slot, lanes from 2S on zero
+stage 1            ``in_*_s1``             Cut slot, 8-bit samples, and the
+                                           ``RATE``, ``RESTART`` and AGC fields
+                                           of its set
+stage 2            ``agc_prod_*_s2``       Gain products
+stage 3            ``agc_y_q``,            Rounded and saturated 10-bit
+                   ``in_*_s3``             samples on ``in_valid``,
+                                           ``in_tag``, ``in_data``
+=================  ======================  ====================================
+
+A slot leaves on ``in_valid`` 3 cycles after it is cut, in every mode. The
+first slot of a beat is cut in the cycle after its arrival when the cutter is
+free, and the beat takes 4/S cut cycles at the rate of its own set.
+
+The waiting place can only be full while the cutter is busy, so it alone
+decides an overrun. A replaced beat must leave no trace, so every accepted
+beat saves the stream state it found (``in_snap_stream_q``,
+``in_snap_count_q``, ``in_snap_seg_q``, ``in_snap_fresh_q``), and a replacing
+beat starts from that saved state. The replacing beat also inherits the
+landing and the snapshot mark of the beat it replaces. ``in_count_q`` counts
+the beats of the segment and saturates at ``BNQ_MIN_STREAM``.
+
+After the last slot of an honoured ``tlast`` beat the unit cuts up to
+``BNQ_PADS`` pads, one in each cycle without a beat to cut, with the epoch and
+segment parity of that beat. A beat taken into the cutter cancels the pads
+left. ``drain_hold`` starts the same pads once per datapath reset
+(``in_drained_q``), as soon as the cutter is free. The beats that a hold drops
+are given under Resets above.
+
+The events are:
+
+================================  ===============  ============================
+Port                              Cycle            Meaning
+================================  ===============  ============================
+``in_beat``                       arrival          Every transfer, dropped
+                                                   beats included
+``in_overrun``                    arrival          Transfer with the waiting
+                                                   place full, one per dropped
+                                                   beat
+``in_land``                       arrival          The beat lands the pending
+                                                   set
+``in_fresh``                      arrival          No beat accepted since the
+                                                   reset, from the state the
+                                                   beat starts from
+                                                   (combinational)
+``in_snap``                       arrival          The accepted beat takes the
+                                                   armed snapshot
+``in_stamp_valid``, ``in_stamp``  first slot cut   ``out_time`` of the beat's
+                                                   arrival
+``in_short``                      first slot cut   The beat's ``tlast`` was not
+                                                   honoured
+``in_sat_agc``                    cycle after      Clipped AGC outputs of the
+                                  ``in_valid``     slot, data slots only
+``in_sat_loop``                   cycle after AGC  Gain clamps of the two
+                                  stage 7          polarizations
+================================  ===============  ============================
+
+``s_axis_tready`` is ``drain_ready`` itself, so the ready is a flop and the
+unit adds no term to it. Only the control flops of the unit are reset. The
+beat data, stamps and samples are not.
+
+``bnq_agc`` works on one polarization in the stages below. Stage 1 is the
+cutter register of ``bnq_in``.
+
+=======  ========================  ============================================
+Stage    Registers                 Work
+=======  ========================  ============================================
+1        ``agc_gain_q``,           Block position (8, 16 or 32 slots by mode,
+         ``agc_pend_q``,           from ``ESTART``), load, gain in use and
+         ``agc_count_q``           pending gain written at the edge
+2        ``agc_prod_gain_s2``,     Products with the gain in use and with
+         ``agc_prod_init_s2``      ``AGC.INIT``, chosen by ``agc_load_s2``
+3        ``agc_y_q``               Rounding, saturation, clip flags
+4        ``agc_square_s4``         ``I^2 + Q^2`` of each sample
+5        ``agc_half_s5``           Two sums of four samples
+6        ``agc_power_s6``          Block power, 26 bits
+7        ``agc_step_s7``           Error shifted by ``AGC.SHIFT``, new pending
+                                   gain and clamp
+=======  ========================  ============================================
+
+Both products are formed and chosen in stage 2, which keeps the load decision
+out of the multiplier path. At a block's last slot the gain in use takes the
+pending gain, and the unit registers ``AGC.EN``, ``AGC.SHIFT``,
+``AGC_TARGET`` and the pending gain for that block (``agc_block_*_q``),
+because an epoch start may overwrite the pending gain before the update. The
+update is written at the edge that ends stage 7 of the block's last slot,
+which is before the next block ends. An epoch start marks every block end in
+flight as dropped. A dropped update is still computed, so that its clamp is
+counted, but it never reaches the pending gain.
+
+bnq_mimo
+^^^^^^^^
+
+``bnq_mimo`` keeps the recent slots, takes each slot's window when it is
+complete and runs the 2x2 butterfly in ``LANES`` copies of ``bnq_mimo_lane``,
+one per symbol lane.
+
+==========  ========  =========================================================
+Parameter   Default   Meaning
+==========  ========  =========================================================
+``LANES``   4         Symbol lanes built
+``TAPS``    15        Taps built per filter in each lane, the central ones
+==========  ========  =========================================================
+
+The history holds 7 slots in flops (``mimo_hist_*_q``), and the view is the
+arriving slot and the history. The centre is the oldest slot not yet taken.
+Its window is complete when the centre is a pad, when its look-ahead of 1, 2
+or 3 newer slots (modes 4, 2 and 1) is present, or when a newer pad or a newer
+slot of another segment is among them. At most three slots wait, because a
+slot with three newer ones is always complete. The window holds
+``2 LANES + 13`` sample instants (21), in which positions of another segment,
+pads and slots not yet arrived read zero.
+
+==========  ==========================  =======================================
+Stage       Registers                   Work
+==========  ==========================  =======================================
+take        none                        ``mimo_take``, ``mimo_take_tag`` and
+                                        ``mimo_regr`` of the centre slot,
+                                        combinational from ``in_data`` and the
+                                        history
+1           ``mimo_win_s1``,            Window, tap mask, tag and lane mask.
+            ``mimo_tapmask_s1``         ``adapt_taps`` masked to ``NTAPS``
+                                        gives ``mimo_taps_used``
+2 to 5      ``bnq_mimo_lane``,          Products and adder tree
+            ``mimo_*_pipe_q``
+6           ``mimo_*_s6``               Lanes past the mode's width zeroed,
+                                        clip count, ``mimo_valid``
+==========  ==========================  =======================================
+
+The delay from the take to ``mimo_valid`` is 6 cycles in every mode. The take
+is in the cycle in which the closing slot arrives on ``in_valid``, or later
+while older slots wait. ``mimo_snap`` is stage 1 of a slot with ``SNAP``. The
+unit reads ``RATE`` and ``NTAPS`` from the set of the centre slot.
+
+The taps are not registered in the unit. The path runs from the live tap flops
+of ``bnq_adapt`` through the tap mask into the product registers of stage 2
+in one cycle. ``mimo_regr`` is written into the regressor memory of
+``bnq_adapt`` in the take cycle.
+
+``bnq_mimo_lane`` reads ``TAPS`` consecutive sample instants of the window,
+starting at instant ``2 i`` for lane ``i`` at full size. For each output
+polarization it forms ``2 TAPS`` complex products and adds them in 28 bits:
+
+=======  ==================  ==================================================
+Stage    Registers           Work
+=======  ==================  ==================================================
+2        ``lane_*_q``        Four real products per complex product
+3        ``lane_*_s3``       Complex combine and sums of pairs
+4        ``lane_*_s4``       Sums of four items (quads), the rounding half in
+                             the last
+5        ``lane_*_s5``       Sum of the quads, then shift by 10 and saturation
+                             to 12 bits with clip flags
+=======  ==================  ==================================================
+
+A quad adds at least three items, so a lane built with fewer taps keeps both
+adder levels of stages 4 and 5.
+
+bnq_adapt
+^^^^^^^^^
+
+``bnq_adapt`` holds the live taps of the butterfly and adapts them from the
+lane-0 symbols of the MIMO output. It works on two sides of ``bnq_mimo``. At
+the take it loads or updates the live taps and writes the slot's regressor.
+At the MIMO output it builds a control word for each data slot and runs the
+error, gradient and accumulator pipeline. ``TAPS`` (default 15, odd) is the
+number of taps built per filter, centred on tap 7. Taps left out read as zero,
+as they do when ``NTAPS`` leaves them out.
+
+====================  =========  ==============================================
+Sub-unit              Copies     Work
+====================  =========  ==============================================
+``bnq_adapt_queue``   1          Wait queue of the slots of an epoch with
+                                 ``DD.EN`` until their decision returns
+``bnq_adapt_err``     2          Error of one output polarization, stages 1
+                                 to 6
+``bnq_adapt_switch``  1          Switch to DD, stages 4 and 5
+``bnq_adapt_grad``    1          Gradient products and block sums, stages 8
+                                 and 9
+``bnq_adapt_tap``     1          Step, accumulators, Y rebuild and pending set,
+                                 stages 10 and 11
+``bnq_adapt_sing``    1          Singularity check after each block end
+====================  =========  ==============================================
+
+``bnq_adapt`` itself holds the take side, the regressor memory, the schedule
+at the MIMO output (block flags, the epoch after DD and the RDE block count),
+the control word pipeline, the gradient control copies and the hand-over of
+updates.
+
+Take side
+  Each data-slot take counts its offset from the epoch start
+  (``adapt_take_off_q``). The first data slot after a reset starts an epoch and
+  loads whatever its tag says. A load writes every live accumulator
+  (``adapt_live_q``, 28 bits, ``adapt_taps`` is bits 27:16) from ``csr_taps``
+  inside the ``NTAPS`` window and zero outside it. An update copies the
+  pending set into the live taps at the take of the first slot of block
+  ``b+2``, found by the block index modulo 4. An epoch start never applies an
+  update, clears the pending set and steps the 4-bit epoch generation
+  ``adapt_take_gen_q``.
+
+Control word
+  At the MIMO output each data slot gets a 21-bit control word, which moves
+  through ``adapt_ctl_q[1]`` to ``adapt_ctl_q[10]``:
+
+  ==========  ======  =========================================================
+  Field       Bits    Meaning
+  ==========  ======  =========================================================
+  VALID       0       Data slot that adapts (not left out)
+  ESTART      1       First slot the epoch's adaptation takes
+  FIRST       2       First slot of a gradient block
+  LAST        3       Last slot of a gradient block
+  BLK         5:4     Block index modulo 4 from the epoch start
+  EPOCH       6       Settings set
+  LOAD        7       ESTART that restarts the adaptation
+  RDE         8       Ring radius in place of ``CMA_R``
+  DD          9       DD error, joins at stage 6
+  IDX         16:10   Regressor memory entry
+  GEN         20:17   Epoch generation
+  ==========  ======  =========================================================
+
+Stage 0 is the cycle in which a slot enters the error pipeline. A slot of an
+epoch without ``DD.EN`` enters in its ``mimo_valid`` cycle. A slot of an epoch
+with ``DD.EN`` is pushed into ``bnq_adapt_queue`` then, with its lane-0
+``mimo_data``, and enters in the cycle after its ``cpr_fb_valid``.
+
+=======  ============================  ========================================
+Stage    Registers                     Work
+=======  ============================  ========================================
+1        ``err_sq*_s1``,               Squares of ``y``, ``d - y``
+         ``err_ddr_q[1]``
+2        ``err_r_s2``                  ``|y|^2``, squares of ``d - y``
+3        ``err_radius_s3``,            Ring radius or ``CMA_R``, ``|d - y|^2``
+         ``err_dist_q``
+4        ``err_d_s4``,                 Radius minus ``|y|^2``, block sum of
+         ``switch_sum_q``              ``|d - y|^2``
+5        ``err_p*_s5``,                Error products, shift, switch test and
+         ``switch_below_s5``           state, DD flag of the slot
+6        ``err_p*_s6``                 Rounding half, then shift and
+                                       saturation, or ``d - y`` for DD.
+                                       Regressor read issued
+7        ``adapt_e_s7``                Error, regressor (``adapt_regr_s7``),
+                                       error clip count
+8        ``grad_*_s8``                 Error times conjugate regressor
+9        ``grad_re_q``, ``grad_im_q``  Block sums, 36 bits
+10       ``tap_delta_q``               Sum shifted by ``MU_CMA`` or ``MU_DD``
+                                       and clamped to 30 bits. Block end
+11       ``tap_cur_q``                 Accumulators, clamped to 28 bits
+=======  ============================  ========================================
+
+Memories
+  The regressor memory is a ``bnq_ram_1r1w`` of 128 words of ``40 TAPS`` bits
+  (600). It is written at every data-slot take at ``adapt_wr_ptr_q`` and read
+  at stage 6 at the entry the control word carries, so a slot left out at an
+  epoch change leaves no hole to skip. An entry is read many cycles after it
+  is written, and the 128 entries cover the slots taken while a slot of an
+  epoch with ``DD.EN`` waits for its decision. ``bnq_adapt_queue`` holds a
+  ``bnq_ram_1r1w`` of 128 words of 69 bits (the control word and lane 0 of
+  both polarizations). It pushes at the MIMO output and pops on
+  ``cpr_fb_valid`` of a data slot of an epoch with ``DD.EN``, with no full or
+  empty flag, because the decisions return in slot order. The popped word and
+  the registered ``cpr_fb_ref`` enter stage 0 in the next cycle.
+
+Update schedule
+  A block end is stage 10 of a slot with VALID and LAST while ``ADAPT_EN`` is
+  set. The accumulators take the update at the edge that ends it, and
+  ``bnq_adapt_sing`` starts when ``SING.EN`` is set. The update passes to the
+  pending set (``adapt_hand_over``) once the pending set is free, the check is
+  done, and no epoch of a later generation has been taken. Without ``DD.EN``
+  the pending set is valid 12 cycles after the block's last slot leaves the
+  MIMO, or 24 with the check. The first take of block ``b+2`` comes at least
+  ``B - 5`` cycles after that exit, so the check leaves 3 cycles of margin at
+  ``B = 32``. With ``DD.EN`` stage 0 also waits for the look-ahead and the
+  feedback of ``bnq_cpr``, which is why DD needs the long blocks of the
+  interface specification (Adaptation). A pending set that misses its take
+  waits for the next block of the same index modulo 4, four blocks later, and
+  holds off every later hand-over meanwhile.
+
+An epoch start at stage 10 reloads the accumulators from the live taps
+(``adapt_cur_reset``). While a singularity check still reads them, the reload
+waits for its end (``adapt_reset_wait_q``), which is safe because the next
+block end is at least 32 slots away.
+
+The unit takes these settings, each from the set of the slot at that point:
+
+=====================  ========================================================
+Point                  Fields
+=====================  ========================================================
+take                   ``NTAPS``, ``ADAPT_BLK``, ``RESTART``, and
+                       ``csr_taps`` on a load
+MIMO output            ``ADAPT_BLK``, ``ADAPT_EN``, ``RESTART``, ``DD_EN``,
+                       ``FMT``, ``CMA_BLOCKS``
+queue pop              ``DD_EN`` of ``cpr_fb_tag``
+stage 0                ``FMT``, ``CMA_R``, ``DEC_SHIFT``
+stage 4                ``DD_THR``, ``ADAPT_BLK``
+stage 5                ``DD_EN``, ``ADAPT_EN``, ``DD_HOLD``
+stage 6                ``ADAPT_EN`` for the error clip count
+stage 9                ``MU_CMA`` or ``MU_DD``
+stage 10               ``ADAPT_EN``, ``NTAPS``, ``SING_EN``, ``SING_THR``
+=====================  ========================================================
+
+Epoch after DD
+  An epoch without ``DD.EN`` after one with it leaves out its slots before
+  offset 128, or 256 for 256-slot blocks, at the MIMO output. The slot at that
+  offset carries ESTART, and LOAD when the set has ``RESTART``. The direct
+  entry and the queue cannot then deliver a slot in the same cycle, which the
+  entry mux relies on. The offsets of both sides are 14 bits and wrap every
+  2^14 data slots, which keeps the block index but not the offset. The test
+  for the left-out slots compares the wrapped offset, so in such an epoch the
+  left-out stretch and the new start after it recur every 2^14 data slots.
+
+RDE count
+  Blocks are counted as their last slot leaves the MIMO (``adapt_blocks_q``,
+  8 bits, saturating), ahead of the error pipeline, so the error of a slot
+  sees every block that ended before it. The count survives an epoch start
+  without ``RESTART``.
+
+``adapt_dd`` is the switch state, ``adapt_sing`` pulses in the cycle a check
+ends with a hit, ``adapt_sat_err`` is registered at stage 7, and
+``adapt_sat_loop`` counts the clamp flags that ``bnq_adapt_tap`` registers at
+stage 10, so it shows in the cycle after the block end or the rebuild.
+
+The sub-units are:
+
+``bnq_adapt_err``
+  A pipeline without reset. The CMA and RDE error is shifted by
+  ``2 DEC_SHIFT - 2``, or not shifted for ``DEC_SHIFT`` of 0 or 1. The ring is
+  found from the midpoints between rings, and a tie takes the smaller ring.
+  The DD error ``d - y`` has 13 bits and never clips, so only the blind error
+  counts clips. ``err_dist_s3`` goes to the switch.
+
+``bnq_adapt_switch``
+  ``switch_sum_q`` (36 bits) adds both distances over a block and is compared
+  with ``DD.THR`` shifted left by ``log2(B)``. At the last slot of a block with
+  ``DD.EN`` and ``ADAPT_EN``, while not yet in DD, the run count (5 bits,
+  saturating) steps or clears, and the mode is set when the count reaches
+  ``DD.HOLD``. The state moves with the slot at stage 5, so the slot after a
+  block end already sees the new mode. LOAD clears it.
+
+``bnq_adapt_grad``
+  Parameters ``GRAD_W`` (36), ``TAPS`` (15) and ``GROUP_TAPS`` (4). Each of the
+  ``4 TAPS`` complex taps has four 16 by 10 bit products and two block sums.
+  The valid and first flags come as equal copies, one per group of
+  ``GROUP_TAPS`` taps, listed under Control copies. No register is reset.
+
+``bnq_adapt_tap``
+  Parameters ``GRAD_W`` (36) and ``TAPS`` (15). It holds the accumulators
+  ``tap_cur_q`` and the pending set ``tap_pend_q``. ``tap_cur_ntaps_q`` keeps
+  ``NTAPS`` of the last block end and masks the taps given to the check. A
+  rebuild writes the Y accumulators from the X taps, and the pending set takes
+  the rebuilt values in the same cycle. A negated tap of -2048 does not fit,
+  so it clamps to the top of the accumulator range and is counted.
+
+``bnq_adapt_sing``
+  Reads three tap positions of the four filters per cycle, in five groups, and
+  decides in 8 stages: tap select, products, tap sums, sums over the groups
+  (29 bits), partial products of 15 and 14 bits, squares and product, both
+  sides of the test, decision. ``sing_done`` comes 13 cycles after
+  ``sing_start``, and ``sing_busy`` is high from the cycle after ``sing_start``
+  to that of ``sing_done``. The taps must not change while the groups are
+  read, which the reload wait and the block length ensure. Each group is
+  gathered with constant indices, so no read can leave the tap bus.
+
+bnq_cpr
+^^^^^^^
+
+``bnq_cpr`` derotates the MIMO output by the NCO, runs the blind phase search
+on each polarization, unwraps its estimate, rotates and decides the symbols,
+and feeds the lane-0 decision back to ``bnq_adapt``.
+
+===============  ========  ====================================================
+Parameter        Default   Meaning
+===============  ========  ====================================================
+``PHASES``       64        Test phases built in the phase search
+``LANES``        4         Lanes of a slot that reach the phase search
+===============  ========  ====================================================
+
+Phases past ``PHASES - 1`` never win the search, and lanes past ``LANES - 1``
+add nothing to the slot sums, so a smaller build covers only part of the
+settings. The NCO, the detectors and the output stage always handle 4 lanes.
+
+=====================  ==========  ============================================
+Sub-unit               Copies      Work
+=====================  ==========  ============================================
+``bnq_cpr_nco``        1           Phase and frequency state, derotation
+``bnq_cpr_fd``         2           Frequency detector and loop update, with
+                                   ``DECISION_AIDED`` 0 (fourth power, from
+                                   the NCO output) and 1 (decision-aided,
+                                   from ``bnq_cpr_out``)
+``bnq_cpr_bps``        1           Phase search window, history and arg-min
+``bnq_cpr_metric``     2 LANES     Distances of one symbol at every test phase
+                                   (in ``bnq_cpr_bps``)
+``bnq_cpr_out``        1           Unwrapping, final rotation, decisions and
+                                   feedback
+``bnq_cpr_angle``      24          CORDIC angle (8 in the fourth-power
+                                   detector, 16 in the decision-aided one)
+``bnq_cpr_requant``    32          Rounding by 11 bits and 12-bit saturation,
+                                   combinational (16 in the NCO, 16 in
+                                   ``bnq_cpr_out``)
+``bnq_cpr_round``      40          Rounding by 11 bits, combinational (one in
+                                   each ``bnq_cpr_requant``, 8 in the
+                                   feedback)
+=====================  ==========  ============================================
+
+A slot passes ``bnq_cpr_nco`` in 5 cycles, enters the window of
+``bnq_cpr_bps`` 5 cycles later, leaves the phase search 4 cycles after its
+release, and leaves ``bnq_cpr_out`` 4 cycles after that. A slot is released in
+the cycle in which its closing slot enters the window, or later while older
+slots wait, so the unit's delay is 18 cycles from the ``mimo_valid`` of the
+closing slot to ``cpr_valid``. The closing slot is the one N/(2S) slots later
+in the same segment, or the first later pad or slot of another segment. A pad
+closes itself. ``cpr_fb_valid`` follows ``cpr_valid`` by 5 cycles.
+
+``bnq_cpr_nco``
+  The loop state changes at the arriving slot (``nco_theta_q``,
+  ``nco_freq_q``, the FD block position and number). A data slot with
+  ``ESTART`` reloads phase 0 and ``NCO_F0`` when its set has ``RESTART`` or
+  nothing is loaded yet. A queued update applies at the first data slot of
+  block ``b+2``, found by the block number modulo 4, and adds its step to that
+  slot's theta. Pads leave the state alone.
+
+  =======  ===================  ===============================================
+  Stage    Registers            Work
+  =======  ===================  ===============================================
+  1        ``s1_*_q``           Theta and F of the slot (snapshot point)
+  2        ``s2_idx_q``         Lane phases theta + i F, top 10 bits
+  3        ``s3_trig_q``        Sine and cosine from the table
+  4        ``s4_*_q``           Four products per symbol
+  5        ``s5_*_q``           Rounding and saturation, clip count
+  =======  ===================  ===============================================
+
+  Updates wait in a two-entry queue, because the update of block ``b`` can
+  arrive before block ``b+1`` has started when the source pauses. An update
+  carries its block number and a 1-bit epoch generation. One of the ending
+  epoch is dropped, and an epoch start clears the queue. An update that misses
+  its block waits in its entry for the next block of the same number modulo 4,
+  four blocks later. The unit reads ``RATE``, ``FD_BLK``, ``NCO_F0`` and
+  ``RESTART`` from the set of the arriving slot.
+
+``bnq_cpr_fd``
+  Both copies run the same 13-cycle pipeline from their source slot to
+  ``fd_upd_valid``:
+
+  =======  =====================  =============================================
+  Cycle    Registers              Work
+  =======  =====================  =============================================
+  1 to 7   ``bnq_cpr_angle``,     Angle of each symbol (fold, then six stages
+           ``dly_*_q``            of two iterations), and of the decision in
+                                  the decision-aided copy
+  8        ``pair_diff_q``        Detector phase and its difference from the
+                                  previous symbol
+  9, 10    ``sum2_part_q``,       Slot sum over both polarizations
+           ``sum3_slot_q``
+  11       ``upd1_*``,            Block sum E (32 bits)
+           ``acc_err_q``
+  12       ``upd2_*``             ``(64 E) >>> FD_KI`` and ``>>> FD_KP``
+  13       ``upd3_*``,            Clamped frequency and phase step
+           ``loop_freq_q``
+  =======  =====================  =============================================
+
+  ``loop_freq_q`` starts each epoch from the frequency in use at its
+  ``ESTART`` slot and integrates every block from there, one block ahead of the
+  NCO. A copy computes an update only for the formats of its detector with
+  ``FD_EN``. Two updates meet only at an epoch change, and then the
+  decision-aided one belongs to the earlier epoch, so ``bnq_cpr`` takes the
+  fourth-power one. The fourth-power update is ready 18 cycles after the
+  block's last slot leaves the MIMO. The decision-aided one waits for the
+  window and the decision, which is why it needs the long blocks of the
+  interface specification (Carrier recovery, NCO). The copies read ``RATE``,
+  ``FD_EN`` and ``FMT`` at cycle 7 and ``FD_KI`` and ``FD_KP`` at cycle 11.
+
+``bnq_cpr_bps``
+  ``bnq_cpr_metric`` registers the symbol and its settings once per group of
+  8 phases (kept apart with ``keep``), rotates it by each constant test phase,
+  takes the error from the centre of its decision cell, scales it and squares
+  it, in 4 cycles. It handles ``DEC_SHIFT`` 5 to 9. The slot sums of all
+  ``2 PHASES`` test points (``sum_q``) follow in the next cycle, zero for pads.
+
+  ==============  =========================  ==================================
+  Cycle           Registers                  Work
+  ==============  =========================  ==================================
+  arrival         ``ctl_q``, data memory     Position control and slot data
+                                             stored at the arrival position
+  1 to 4          ``bnq_cpr_metric``         Test-point distances
+  5               ``sum_q``                  Slot sums, written into both
+                                             history memories (entry)
+  release         ``rel_*_q``                History reads at the entering and
+                                             leaving positions
+  release + 1     ``win_*_q``                Window sums, base + enter - leave
+  release + 2     ``sums_*_q``               Arg-min over groups of 8 phases
+  release + 3     ``min1_*_q``               Arg-min over the groups, data
+                                             read issued
+  release + 4     ``min2_index_q``           ``bps_valid`` with the phase
+                                             index of each polarization
+  ==============  =========================  ==================================
+
+  Positions count every slot, pads included, modulo 128. The segment of a slot
+  is a 3-bit count that steps at ``SSTART`` or ``ESTART`` on arrival, not the
+  ``SEG`` tag. ``ctl_q`` is 128 words of 12 bits in flops (look-ahead,
+  segment, pad, start and epoch). The memories are three ``bnq_ram_1r1w`` of
+  128 words:
+
+  ================  ==============  ===========================================
+  Memory            Word            Contents
+  ================  ==============  ===========================================
+  ``u_data_ram``    240 bits        Slot data, tag, theta index and loop
+                                    context, read at release + 3
+  ``u_enter_ram``   ``32 PHASES``   16-bit entry value of each test point,
+                                    read at the position N/(2S) ahead
+  ``u_leave_ram``   ``24 PHASES``   12-bit slot sum of each test point, read
+                                    at the position N/(2S) behind
+  ================  ==============  ===========================================
+
+  A read of the entry written in the same cycle returns the old word, so the
+  entering value is also registered (``ent_byp_q``) and used when the closing
+  slot is the one entering. The slot that completes the first window of a
+  segment is stored with the sum of the slots before it (``pre_sum_q``), so
+  that window is a single read. A segment that the datapath reset ends before
+  its first window is complete takes its sum from ``pre_sum_q``. The leaving
+  position of a released slot and the newest position written must stay
+  within the 128 positions, which bounds the window and the slots waiting for
+  release together. Phases outside the grid of ``BPS_P`` carry the top bit, so
+  they never win, and a tie keeps the lower index. The unit reads ``RATE``,
+  ``BPS_N``, ``DEC_SHIFT`` and ``FMT`` on arrival and ``BPS_P`` at the
+  arg-min.
+
+``bnq_cpr_out``
+  =================  ==================  ======================================
+  Cycle              Registers           Work
+  =================  ==================  ======================================
+  ``bps_valid``      ``unw_*_q``         Unwrapping and slip test, state
+                                         written at the edge
+  1                  ``o1_*_q``          Slip flags, ``U >> 6``
+  2                  ``o2_*_q``          Tables for U and for the NCO theta of
+                                         lane 0
+  3                  ``o3_*_q``          Rotation products
+  4                  ``o4_*_q``          Rounding and saturation,
+                                         ``cpr_valid``
+  5                  ``f1_*_q``          Decisions, source of the
+                                         decision-aided detector (``da_*``)
+  6, 7               ``f2_*``, ``f3_*``  Lane-0 decision derotated by U
+  8, 9               ``f4_*``, ``f5_*``  Rotated by the NCO theta,
+                                         ``cpr_fb_valid``
+  =================  ==================  ======================================
+
+  The unwrapping restarts at ``SSTART``, and at ``ESTART`` when the set has
+  ``RESTART`` or nothing is loaded yet. ``cpr_snap_unw`` gives ``U`` before
+  the slot updates it. A pad keeps the phase it finds and feeds back a zero
+  reference. The decisions are bounded, so the feedback is rounded without
+  saturation. The unit reads ``RESTART`` and ``SLIP_THR`` at the unwrapping
+  and ``DEC_SHIFT`` and ``FMT`` at the decisions.
+
+``cpr_sat_nco`` and ``cpr_sat_out`` are registered with the slot in NCO stage
+5 and output cycle 4. ``cpr_sat_loop`` adds the registered clamp flags of both
+detectors.
+
+RAM wrappers
+^^^^^^^^^^^^
+
+Every RAM macro of the engine and the test chip sits in a ``bnq_ram_sp`` (one
+port) or a ``bnq_ram_1r1w`` (one write port and one read port). Both have one
+cycle of read latency and no reset, and ``rdata`` holds between reads.
+
+===================  =====================  ===================================
+Wrapper              Parameters             Port rule
+===================  =====================  ===================================
+``bnq_ram_sp``       ``DEPTH`` 64,          One access per cycle on ``ce``. A
+                     ``WIDTH`` 256          write cycle also reads, and
+                                            ``rdata`` then shows the old word
+``bnq_ram_1r1w``     ``DEPTH`` 128,         One write and one read per cycle.
+                     ``WIDTH`` 640          A read of the address written in
+                                            the same cycle returns the old word
+===================  =====================  ===================================
+
+A memory of at most 4096 bits is built of flops. A larger one is tiled from
+one ASAP7 macro, chosen by ``DEPTH``:
+
+=================  =========================  =================================
+Wrapper            ``DEPTH``                  Macro
+=================  =========================  =================================
+``bnq_ram_sp``     up to 64                   ``fakeram7_64x256``
+``bnq_ram_sp``     65 to 128                  ``fakeram7_128x64``
+``bnq_ram_sp``     129 to 256                 ``fakeram7_256x256``
+``bnq_ram_sp``     above 256                  ``fakeram7_2048x39``
+``bnq_ram_1r1w``   multiple of 128            ``fakeregfile_128x64``
+``bnq_ram_1r1w``   other multiple of 64       ``fakeregfile_64x64``
+``bnq_ram_1r1w``   other                      ``fakeregfile_32x46``
+=================  =========================  =================================
+
+The tile has as many columns as the macro word needs to cover ``WIDTH``, with
+the spare bits written as zero, and as many rows as the macro depth needs to
+cover ``DEPTH``. The top address bits select the row. The row of a read is
+registered with the read and selects the row output after the macro, so the
+latency stays one cycle, and rows past the last read as zero. The register
+file's write mask is held at all ones. ``bnq_ram_sp`` is used by
+``bnq_wmem``, ``bnq_tc_play`` and ``bnq_tc_cap``, and ``bnq_ram_1r1w`` by
+``bnq_adapt``, ``bnq_adapt_queue``, ``bnq_cpr_bps``, ``bnq_mlp`` and
+``bnq_out``.
 
 Network, output and control
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
