@@ -1,4 +1,4 @@
-UNIT_TESTS += model_selftest model_stream model_monitor model_regs model_late
+UNIT_TESTS += model_selftest model_stream model_monitor model_regs model_header model_late
 
 # The reference model sources, for every testbench that links the model.
 BNQ_MODEL_C := dv/model/bnq_model.c dv/model/bnq_model_arith.c dv/model/bnq_model_front.c \
@@ -39,6 +39,10 @@ model_monitor:
 # Write masks and reset values of the registers, typed in from the register tables.
 model_regs:
 	$(call model_c_test,$@,dv/model/test/bnq_model_regs_test.c)
+
+# Offsets, reset values and field positions of the software header, through the model's registers.
+model_header:
+	$(call model_c_test,$@,-Isw dv/model/test/bnq_model_header_test.c dv/model/bnq_model_tc.c)
 
 # Bursts at the source bound of each mode and one cycle past it, for two BPS windows.
 model_late:
