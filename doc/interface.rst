@@ -64,13 +64,47 @@ current epoch and ``mode_rate``.
 Test-chip build (``bnq_tc_top``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The test-chip build has the ports of ``bnq_top`` and a 64-bit AXI4 slave with
-the usual five channels (``s_axi_aw*``, ``s_axi_w*``, ``s_axi_b*``,
-``s_axi_ar*``, ``s_axi_r*``; 20-bit addresses, 4-bit IDs, ``awlen`` and
-``arlen`` of 8 bits, ``awburst`` and ``arburst`` with FIXED, INCR and WRAP,
-``wstrb``). The engine's ``s_axis`` and ``m_axis`` are then driven from the
-playback memory and into the capture memory as described under `Test-chip
-build`_. The stream ports stay and are used when playback is off.
+The test-chip build has the ports of ``bnq_top`` and a 64-bit AXI4 slave on
+the same ``clk`` and ``rst_n``. The slave has no lock, cache, protection or QoS
+signals.
+
+=================  =====  =====  ====================================================
+Port               Dir    Width  Description
+=================  =====  =====  ====================================================
+``s_axi_awid``     in     4      Write burst ID
+``s_axi_awaddr``   in     20     Write byte address
+``s_axi_awlen``    in     8      Write burst length less one
+``s_axi_awsize``   in     3      Write beat size, log2 of the bytes
+``s_axi_awburst``  in     2      Write burst type: 0 FIXED, 1 INCR, 2 WRAP
+``s_axi_awvalid``  in     1      Write address valid
+``s_axi_awready``  out    1      Write address ready
+``s_axi_wdata``    in     64     Write data
+``s_axi_wstrb``    in     8      Write byte strobes
+``s_axi_wlast``    in     1      Last write beat, not checked
+``s_axi_wvalid``   in     1      Write data valid
+``s_axi_wready``   out    1      Write data ready
+``s_axi_bid``      out    4      Write response ID
+``s_axi_bresp``    out    2      Write response: 0 OKAY, 2 SLVERR, 3 DECERR
+``s_axi_bvalid``   out    1      Write response valid
+``s_axi_bready``   in     1      Write response ready
+``s_axi_arid``     in     4      Read burst ID
+``s_axi_araddr``   in     20     Read byte address
+``s_axi_arlen``    in     8      Read burst length less one
+``s_axi_arsize``   in     3      Read beat size, log2 of the bytes
+``s_axi_arburst``  in     2      Read burst type, as ``s_axi_awburst``
+``s_axi_arvalid``  in     1      Read address valid
+``s_axi_arready``  out    1      Read address ready
+``s_axi_rid``      out    4      Read data ID
+``s_axi_rdata``    out    64     Read data
+``s_axi_rresp``    out    2      Read response, as ``s_axi_bresp``
+``s_axi_rlast``    out    1      Last read beat of a burst
+``s_axi_rvalid``   out    1      Read data valid
+``s_axi_rready``   in     1      Read data ready
+=================  =====  =====  ====================================================
+
+The engine's ``s_axis`` and ``m_axis`` are driven from the playback memory and
+into the capture memory as described under `Test-chip build`_. The stream
+ports stay and are used when playback is off.
 
 Beat formats
 ------------
@@ -164,7 +198,12 @@ Latency and release
 Every output beat leaves exactly L = 128 cycles after its input beat arrived:
 an input beat that arrives in cycle ``t`` gives ``m_axis_tvalid`` high with its
 output in cycle ``t+128``. L is the same in every mode, for every setting and
-for every network shape. It is readable in ``LATENCY``.
+for every network shape. It is readable in ``LATENCY``. Output
+``m_axis_tlast`` is high on the output of an input beat whose ``tlast`` was
+honoured.
+
+Source rule
+^^^^^^^^^^^
 
 The output of a beat needs the slots that follow it, up to the look-ahead of
 the MIMO window, the BPS window and the MLP window. L therefore holds only for
@@ -222,9 +261,6 @@ There the readiness rule below alone decides which beats are late.
 A source outside the rule can make an output beat late. A late beat leaves as
 soon as it is ready, in order, with correct data. It increments ``CNT_LATE``
 and sets ``ERR.LATE``.
-
-Output ``m_axis_tlast`` is high on the output of an input beat whose ``tlast``
-was honoured.
 
 Readiness
 ^^^^^^^^^
@@ -323,6 +359,62 @@ segment or a pad arrives, which shortens that backlog.
 A shorter BPS window only shortens the look-ahead of ``bnq_cpr``, which is
 N/(2S) slots for every multiple of 8 from 8 to 64 symbols (1 to 32 slots).
 Its delay is then 18 + N/(2S) cycles in mode 1, and L stays 128 cycles.
+
+Fixed delays
+~~~~~~~~~~~~
+
+The table gives every other delay that is visible at the ports and registers.
+In the engine rows ``c`` is the cycle of an APB write (the cycle with
+``pready`` high), ``t`` the arrival cycle of an input beat and ``o`` the cycle
+in which an output beat leaves. In the test-chip rows ``w`` is the cycle in
+which a write beat reaches the test-chip registers, ``e`` the cycle in which
+the output beat of the last played beat is due and ``a`` the cycle of the
+cause of an abort. A rule that needs conditions is given in the section named
+in the table.
+
+======================================  ===================================================
+Event                                   Effect
+======================================  ===================================================
+Input beat arrives in ``t``             Its output beat leaves in ``t + L`` in every mode
+                                        while the source keeps to the `Source rule`_
+Register write in ``c``                 Reads return the new value from ``c+1``
+``CTRL.ENABLE`` written in ``c``        ``s_axis_tready`` follows from ``c+1``
+``CTRL.DP_RESET`` set or cleared        The sequence of `Resets`_
+``CTRL.CNT_CLEAR`` in ``c``             Every counter reads 0 from ``c+1``
+``CTRL.SNAP`` in ``c``                  ``MON_STATUS.SNAP_WAIT`` reads 1 from ``c+1``
+W1C of ``ERR`` in ``c``                 The written bits read 0 from ``c+1``
+``COMMIT.GO`` in ``c``                  ``BUSY`` and ``PENDING``, or the bits of the refusal
+                                        in ``ERR``, from ``c+1``
+Access with ``PSLVERR`` in ``c``        ``ERR.APB`` from ``c+1``
+Landing beat arrives in ``t``           ``PENDING`` falls, ``EPOCH`` toggles and
+                                        ``mode_rate`` changes in ``t+1``
+Epoch change complete                   ``BUSY`` falls as stated under `Settings, commit
+                                        and epochs`_
+``ERR`` or ``IRQ_EN`` changes           ``irq`` follows in the same cycle
+Counted event                           Counter and ``ERR`` bit a few cycles after the
+                                        event, see `Counters`_
+Last output beat of a monitor block     ``MON_X``, ``MON_Y`` and ``SEQ`` change, and
+leaves in ``o``                         ``VALID`` is set, by ``o+8``
+Snapshot beat arrives in ``t``          ``SNAP_WAIT`` falls and ``SNAP_DONE`` is set by
+                                        ``t + L``
+Write beat reaches the test-chip        Reads return the new value from ``w+1``. A start
+registers in ``w``                      or a refusal is made in ``w``, and ``RUNNING`` or
+                                        ``REFUSED`` shows from ``w+1``
+Run start in ``w``                      Stream input ports ignored from ``w+1``. The
+                                        delay to the first played beat is not fixed
+Output beat taken by capture or         Stored and counted within 8 cycles (the run
+compare                                 tail)
+End of a resolution window              The lock shows in ``TC_STATUS`` within the run
+                                        tail after the window's last beat leaves
+Last output beat due in ``e``           ``RUNNING`` falls and ``DONE`` is set in ``e+8``
+Abort cause in ``a``                    Abort in ``a+1``, ``RUNNING`` falls and
+                                        ``ABORTED`` is set in ``a+9``
+AXI handshakes                          As stated under `AXI slave`_
+======================================  ===================================================
+
+The cycle in which ``STATUS.MLP_LOADED``, ``STATUS.ACTIVE_BANK`` and
+``STATUS.DD`` change is not specified. Software reads ``MLP_LOADED`` and
+``ACTIVE_BANK`` once ``BUSY`` is 0.
 
 
 Arithmetic conventions
@@ -436,13 +528,16 @@ their contents but no bank is loaded, and ``OUTP.MLP_EN`` is 0, so no
 correction is added until a commit enables a bank. While ``rst_n`` or its
 synchronizer is active, ``s_axis_tready`` is low and APB transfers wait with
 ``pready`` low. An APB access in the first cycle after ``rst_n`` rises waits
-until the synchronizer releases (two cycles) and then completes normally.
+until the synchronizer releases (two cycles) and then completes normally. In
+the test-chip build the AXI ready signals are low at the same time, and an AXI
+burst in the first cycle after that completes normally.
 
 ``CTRL.DP_RESET`` is the datapath reset. Take ``t`` as the cycle of the write
 that takes it from 0 to 1. A write that leaves it at 1 changes nothing. From cycle ``t+1``, ``s_axis_tready`` is low and
 ``m_axis_tvalid`` stays low until new beats have come through, so beats whose
 release time is not yet reached are lost. The waiting input beat, and a beat
-whose cutting would start after cycle ``t``, are dropped. Every beat whose
+whose cutting would start after cycle ``t``, are dropped. They count in
+``CNT_BEATS_IN`` and not in ``CNT_OVERRUN``. Every beat whose
 cutting started by cycle ``t`` is finished as if it had carried an honoured
 ``tlast``. Its slots pass every unit, and their events are counted and set
 their error bits, although their output beats never leave. In cycles
@@ -490,6 +585,51 @@ be high again whatever ``CTRL.ENABLE`` is, that is in cycle
 A write that sets ``DP_RESET`` again while ``STATUS.DP_RESET`` is still 1
 starts the count again: every rule above then holds with ``t`` taken as the
 cycle of that write.
+
+The table gives the effect of each reset on everything that software or a
+port can see. In the test-chip build ``rst_n`` resets the engine and the test
+chip together. An item that is kept goes on changing by its own rules.
+
+=====================================  ============================  ==========================================
+Item                                   ``rst_n``                     Datapath reset
+=====================================  ============================  ==========================================
+Shadow settings, taps, shape           Reset values                  Kept
+registers, ``IRQ_EN``, ``MON_CTRL``
+``CTRL``                               0                             As written
+Bank memories                          Kept, no bank loaded          Kept
+Settings in force, ``mode_rate``       Reset values (``mode_rate``   Kept
+                                       reads 0)
+Pending commit                         Dropped                       Stays pending
+``STATUS.BUSY``, ``STATUS.DP_RESET``   0                             As stated above
+``STATUS.PENDING``, ``STATUS.EPOCH``   0                             Kept
+``STATUS.MLP_LOADED``,                 0                             0 by the end of the drain, then as after
+``ACTIVE_BANK`` and ``DD``                                           ``rst_n``
+``ERR`` and the counters               0                             Kept, and the drained slots still count
+Loop states, BPS unwrapping and the    Start as with ``RESTART``     Cleared with the datapath as above, then
+adaptation                                                           start as with ``RESTART``
+Slots and windows in flight, input     Cleared                       Waiting beat dropped, cut beats drained
+and release buffers                                                  without output, then cleared
+Output beats not yet left              Lost                          Lost when ``o_b > t``
+Monitor block in progress              Discarded                     Discarded
+``MON_X``, ``MON_Y``, ``SEQ`` and      0                             Kept
+``VALID``
+Snapshot fields and ``SNAP_DONE``      0                             Kept
+Armed snapshot (``SNAP_WAIT``)         Disarmed                      Disarmed at ``t`` (for a ``SNAP`` in
+                                                                     the reset see `Requests that meet`_)
+``s_axis_tready``                      Low while ``rst_n`` or its    Low from ``t+1`` until
+                                       synchronizer is active        ``STATUS.DP_RESET`` falls
+``m_axis_tvalid``                      Low                           Low from ``t+1`` until new beats come
+                                                                     through
+``pready``                             Low while ``rst_n`` or its    APB works throughout
+                                       synchronizer is active
+``irq``                                Low                           Follows ``ERR`` and ``IRQ_EN``
+Test-chip registers                    0                             Kept, except that a run is aborted (see
+                                                                     `Runs`_)
+Playback and capture memories          Kept                          Kept
+AXI slave                              Ready signals low as above,   Works throughout
+                                       bursts in progress dropped
+                                       without a response
+=====================================  ============================  ==========================================
 
 AGC
 ---
@@ -769,14 +909,12 @@ SNR is at least 10 dB for QPSK, 17 dB for 16QAM and 23 dB for 64QAM.
 A block counts the four symbols per polarization of every output beat. A new
 block starts with the first output beat after ``rst_n``, after a datapath
 reset, after a write of ``MON_CTRL``, and with the first output beat of a new
-epoch; the block in progress is then discarded. A beat that leaves in the
-cycle of the ``MON_CTRL`` write still belongs to the block before the write.
-A stream end does not affect a block. At the end of a block ``MON_X``, ``MON_Y`` and ``MON_STATUS.SEQ``
-change together, within 8 cycles of the block's last output beat, and
-``MON_STATUS.VALID`` is set. Each of ``MON_X`` and ``MON_Y`` holds a
-consistent pair. Software that needs both polarizations of one block reads
-``SEQ`` before and after them. ``rst_n`` clears the results, ``SEQ`` and
-``VALID``, and the datapath reset keeps them.
+epoch; the block in progress is then discarded. A stream end does not affect
+a block. At the end of a block ``MON_X``, ``MON_Y`` and ``MON_STATUS.SEQ``
+change together and ``MON_STATUS.VALID`` is set (see `Fixed delays`_). Each
+of ``MON_X`` and ``MON_Y`` holds a consistent pair. Software that needs both polarizations of one block reads
+``SEQ`` before and after them. The effects of the resets are listed under
+`Resets`_.
 
 Snapshots
 ~~~~~~~~~
@@ -794,28 +932,27 @@ slot meets:
   ``SNAP_FREQ``).
 
 When every field has been stored, ``SNAP_WAIT`` falls and
-``MON_STATUS.SNAP_DONE`` is set, within L cycles of the beat's arrival. A
-``SNAP`` written while a snapshot is armed is ignored. A new ``SNAP`` clears
+``MON_STATUS.SNAP_DONE`` is set (see `Fixed delays`_). A new ``SNAP`` clears
 ``SNAP_DONE``, and the fields keep their old values until the new snapshot is
-taken. ``rst_n`` clears the fields and both flags. The datapath reset disarms
-a waiting snapshot when it starts and keeps the fields and ``SNAP_DONE``. A
-``SNAP`` written while ``DP_RESET`` is 1, or in the write that sets it, arms a
-snapshot for the first beat after the datapath reset. Fields read while
+taken. The effects of the resets are listed under `Resets`_, and a ``SNAP``
+that meets a datapath reset under `Requests that meet`_. Fields read while
 ``SNAP_WAIT`` is set, or after a datapath reset that disarmed a snapshot, can
 hold a mix of old and new values.
 
 Registers
 ---------
 
-All registers are 32 bits. Unlisted bits read 0 and ignore writes. An access to
-an unmapped address gets ``PSLVERR``, returns 0 and has no effect. Every
-``PSLVERR`` (unmapped address, locked tap or bank write) sets ``ERR.APB``.
-Writes to read-only registers are ignored without an error. Reads take one
-wait state, bank writes take several (a bank write is a read-modify-write of
-one 256-bit word). A read returns the value the register holds in the first
-cycle of its access phase, the cycle after the setup phase. A register write
-takes effect at the end of the cycle in which ``pready`` is high, and that
-cycle is the cycle of the write in every timing rule of this document.
+All registers are 32 bits. Unlisted bits read 0 and ignore writes. An access
+to an unmapped address gets ``PSLVERR``, returns 0 and has no effect. Every
+offset that the tables below do not list is unmapped, the words of tap 15 in
+the tap and snapshot pages included. Every ``PSLVERR`` (unmapped address,
+locked tap, bank or shape write) sets ``ERR.APB``. Writes to read-only
+registers are ignored without an error. Reads take one wait state, bank writes
+take several (a bank write is a read-modify-write of one 256-bit word). A read
+returns the value the register holds in the first cycle of its access phase,
+the cycle after the setup phase. A register write takes effect at the end of
+the cycle in which ``pready`` is high, and that cycle is the cycle of the
+write in every timing rule of this document.
 
 Control and status
 ~~~~~~~~~~~~~~~~~~
@@ -823,25 +960,67 @@ Control and status
 ========  ============  ======  ==========  ============================================
 Offset    Name          Access  Reset       Fields
 ========  ============  ======  ==========  ============================================
-0x000     ``ID``        RO      0x424E5101
-0x004     ``CTRL``      RW      0           [0] ENABLE, [1] DP_RESET, [2] CNT_CLEAR
-                                            (write 1, self-clearing, reads 0), [3] SNAP
-0x008     ``COMMIT``    WO      \-          [0] GO, [1] RESTART; reads 0
-0x00C     ``STATUS``    RO      0           [0] BUSY, [1] PENDING, [2] EPOCH, [3]
-                                            MLP_LOADED, [4] ACTIVE_BANK, [5] DD, [6]
-                                            DP_RESET
-0x010     ``ERR``       W1C     0           [0] OVERRUN, [1] LATE, [2] CMT_RANGE, [3]
-                                            CMT_BUDGET, [4] CMT_BUSY, [5] SAT, [6] SLIP,
-                                            [7] SING, [8] SHORT, [9] APB
-0x014     ``IRQ_EN``    RW      0           one enable per ``ERR`` bit
-0x018     ``LATENCY``   RO      128         L in cycles
+0x000     ``ID``        RO      0x424E5101  [31:0] constant, the ASCII bytes "BNQ" in
+                                            [31:8]
+0x004     ``CTRL``      RW      0           see below
+0x008     ``COMMIT``    WO      \-          see below, reads 0
+0x00C     ``STATUS``    RO      0           see below
+0x010     ``ERR``       W1C     0           see below
+0x014     ``IRQ_EN``    RW      0           bit ``i`` enables ``ERR`` bit ``i`` onto ``irq``
+0x018     ``LATENCY``   RO      128         [31:0] L in cycles
 0x01C     ``VERSION``   RO      0x100       [7:0] MINOR (0), [15:8] MAJOR (1)
 ========  ============  ======  ==========  ============================================
 
-``STATUS.ACTIVE_BANK`` is the bank loaded in the MLP array, and reads 0 while
-``MLP_LOADED`` is 0. ``STATUS.DP_RESET`` is 1 while the datapath reset or its
-drain holds the input (see `Resets`_), which can be longer than
-``CTRL.DP_RESET`` is set.
+=====  ==============  ===================================================================
+Bit    ``CTRL``        Meaning
+=====  ==============  ===================================================================
+0      ENABLE          Lets ``s_axis_tready`` rise (see `Ports`_). Clearing it stops only
+                       the input, and the beats already accepted finish and leave
+1      DP_RESET        Datapath reset (see `Resets`_)
+2      CNT_CLEAR       Write 1 to clear every counter. Reads 0
+3      SNAP            Every write with SNAP set arms a snapshot unless one is armed (see
+                       `Snapshots`_). Reads as last written, so a later write of ``CTRL``
+                       that keeps it set arms another snapshot
+=====  ==============  ===================================================================
+
+=====  ==============  ===================================================================
+Bit    ``COMMIT``      Meaning
+=====  ==============  ===================================================================
+0      GO              Write 1 to submit the shadow settings (see `Settings, commit and
+                       epochs`_). A write with GO clear has no effect
+1      RESTART         The loops reload their state at the landing
+=====  ==============  ===================================================================
+
+=====  ==============  ===================================================================
+Bit    ``STATUS``      Meaning
+=====  ==============  ===================================================================
+0      BUSY            An epoch change or a reload is in flight, from the acceptance of
+                       a commit (see `Settings, commit and epochs`_)
+1      PENDING         An accepted set waits for its landing
+2      EPOCH           Toggles at every landing
+3      MLP_LOADED      The MLP array holds a bank, from the boundary slot of its reload
+4      ACTIVE_BANK     The bank in the MLP array, 0 while ``MLP_LOADED`` is 0
+5      DD              The adaptation has switched to DD (see `Adaptation`_)
+6      DP_RESET        The datapath reset or its drain holds the input (see `Resets`_),
+                       which can last longer than ``CTRL.DP_RESET`` is set
+=====  ==============  ===================================================================
+
+=====  ==============  ===================================================================
+Bit    ``ERR``         Set by
+=====  ==============  ===================================================================
+0      OVERRUN         An input beat dropped by an overrun
+1      LATE            A late output beat
+2      CMT_RANGE       A commit refused for a field out of range
+3      CMT_BUDGET      A commit refused for the MLP budget
+4      CMT_BUSY        A commit refused while ``BUSY`` is set
+5      SAT             A clip at a requantization point or a clamp of loop state
+6      SLIP            A slip flag on either polarization
+7      SING            A singularity rebuild
+8      SHORT           An ignored ``tlast``
+9      APB             An access that got ``PSLVERR``
+=====  ==============  ===================================================================
+
+The ``ERR`` bits stay set until a write of 1 clears them.
 
 Shadow settings
 ~~~~~~~~~~~~~~~
@@ -851,29 +1030,33 @@ Reads return the shadow value. Legal ranges are checked at commit.
 ========  ===============  ===========================================  ====================  =====================
 Offset    Name             Fields                                       Reset                 Legal
 ========  ===============  ===========================================  ====================  =====================
-0x020     ``MODE``         [1:0] RATE, [5:4] FMT                        RATE 0, FMT 0         RATE 0..2, FMT 0..2
+0x020     ``MODE``         [1:0] RATE, [5:4] FMT                        0                     RATE 0..2, FMT 0..2
 0x024     ``AGC``          [0] EN, [7:4] SHIFT, [31:16] INIT            EN 1, SHIFT 8,        any
                                                                         INIT 256
 0x028     ``AGC_TARGET``   [15:0]                                       32768                 any
-0x02C     ``EQ``           [3:0] NTAPS, [4] ADAPT_EN, [10:8]            NTAPS 15, others 0    NTAPS odd 3..15,
-                           ADAPT_BLK, [15:12] CMA_BLOCKS, [20:16]       but MU 20             ADAPT_BLK 0..3
-                           MU_CMA, [28:24] MU_DD
+0x02C     ``EQ``           [3:0] NTAPS, [4] ADAPT_EN, [10:8]            NTAPS 15, MU_CMA 20,  NTAPS odd 3..15,
+                           ADAPT_BLK, [15:12] CMA_BLOCKS, [20:16]       MU_DD 20, others 0    ADAPT_BLK 0..3,
+                           MU_CMA, [28:24] MU_DD                                              others any
 0x030     ``CMA_R``        [23:0]                                       32768                 any
-0x034     ``DD``           [0] EN, [7:4] HOLD, [31:16] THR              0                     EN needs ADAPT_BLK >= 2
-0x038     ``SING``         [0] EN, [7:4] THR                            THR 14                any
+0x034     ``DD``           [0] EN, [7:4] HOLD, [31:16] THR              0                     EN needs ADAPT_BLK
+                                                                                              >= 2, others any
+0x038     ``SING``         [0] EN, [7:4] THR                            THR 14, EN 0          any
 0x03C     ``CPR``          [1:0] BPS_P, [6:4] BPS_N, [11:8] DEC_SHIFT,  P 1, N 3, DEC 7,      P 0..2, DEC 5..9
-                           [12] FD_EN, [18:16] FD_BLK, [24:20] FD_KI,   KI 16, KP 31          (QPSK), 5..8 (16QAM),
-                           [29:25] FD_KP                                                      5..7 (64QAM); QAM
+                           [12] FD_EN, [18:16] FD_BLK, [24:20] FD_KI,   KI 16, KP 31,         (QPSK), 5..8 (16QAM),
+                           [29:25] FD_KP                                others 0              5..7 (64QAM). QAM
                                                                                               with FD_EN needs
-                                                                                              FD_BLK >= 2
+                                                                                              FD_BLK >= 2. Others
+                                                                                              any
 0x040     ``SLIP``         [15:0] THR                                   0x1C00                any
 0x044     ``NCO_F0``       [23:0] initial frequency, signed             0                     any
-0x048     ``OUTP``         [1:0] SHIFT, [8] MLP_EN, [9] MLP_BANK        SHIFT 2               any; MLP_EN needs a
-                                                                                              legal shape in the bank
+0x048     ``OUTP``         [1:0] SHIFT, [8] MLP_EN, [9] MLP_BANK        SHIFT 2, others 0     any, but MLP_EN needs
+                                                                                              a legal shape in the
+                                                                                              bank within budget
 ========  ===============  ===========================================  ====================  =====================
 
-``BPS_P`` codes 0, 1, 2 give 16, 32, 64 phases. ``BPS_N`` code ``c`` gives
-``N = 8 (c + 1)`` symbols, 8 to 64.
+``MODE.FMT`` codes 0, 1, 2 give QPSK, 16QAM and 64QAM. ``BPS_P`` codes 0, 1,
+2 give 16, 32, 64 phases. ``BPS_N`` code ``c`` gives ``N = 8 (c + 1)``
+symbols, 8 to 64.
 
 The test phases stay at 16, 32 and 64 because each test rotation is a
 rotation by a constant, built of fixed shifts and adds for that phase set.
@@ -886,12 +1069,13 @@ Bank ``b`` has ``SHAPE0`` at ``0x080 + 0x10 b`` and ``SHAPE1`` at
 ``0x084 + 0x10 b``, both RW with reset 0, writable only when the bank is.
 
 ==========  ==================================================================
-Register    Fields
+Register    Fields and legal values
 ==========  ==================================================================
 SHAPE0      [3:0] WIN (3, 5, 7, 9), [5:4] NL (1..3), [13:8] H1, [21:16] H2,
-            [29:24] H3 (4..32 each, used up to NL)
+            [29:24] H3 (4..32 each for the layers up to NL, any value above)
 SHAPE1      [4:0] SH1, [9:5] SH2, [14:10] SH3, [19:15] SHO, [22:20] ACT (bit
-            ``l-1`` set: hard-tanh for hidden layer ``l``), [27:24] INSH
+            ``l-1`` set gives hard-tanh for hidden layer ``l``), [27:24] INSH,
+            each any value
 ==========  ==================================================================
 
 A shape with a field out of range is refused at commit with ``ERR.CMT_RANGE``
@@ -900,10 +1084,12 @@ when the commit would make that bank active.
 Counters
 ~~~~~~~~
 
-Counters are 32 bits, read only, saturate at 2^32 - 1, and clear on
-``CTRL.CNT_CLEAR`` and ``rst_n`` only. Every event is counted once and in
-full, a few cycles after the unit raises it. No part of a count waits for a
-later cycle, so a ``CNT_CLEAR`` or a datapath reset never loses part of a
+Counters are 32 bits, read only with reset 0, saturate at 2^32 - 1, and clear
+on ``CTRL.CNT_CLEAR`` and ``rst_n`` only. Every event is counted once and in
+full, a few cycles after the unit raises it, and its ``ERR`` bit is set with
+the count. The cycle is not specified, so a count is exact while no beat is in
+flight, and a datapath reset keeps it exact once its drain is over. No part of
+a count waits for a later cycle, so a datapath reset never loses part of a
 count or carries it over.
 
 ========  ======================  ==============================================
@@ -946,30 +1132,53 @@ Taps and banks
 Offset              Access  Contents
 ==================  ======  ====================================================
 0x400 + 4(16f + k)  RW      Shadow tap ``k`` (0..14) of filter ``f`` (0 XX, 1 XY,
-                            2 YX, 3 YY): [11:0] I, [27:16] Q. Reset: 1024 at
-                            XX and YY tap 7, else 0. Locked while ``BUSY``.
-0x600 + 4(16f + k)  RO      Tap snapshot, same layout, frozen by ``CTRL.SNAP``
-0x1000 + 0x800 b    RW      Bank ``b``: word ``w`` lane ``i`` at ``32 w + 4 i``
-  + 32 w + 4 i
+                            2 YX, 3 YY): [11:0] I, [27:16] Q, signed, any value.
+                            Reset 1024 (I) at XX and YY tap 7, else 0. Locked
+                            while ``BUSY``.
+0x600 + 4(16f + k)  RO      Tap snapshot, same layout, reset 0, written by the
+                            snapshot (see `Snapshots`_)
+0x1000 + 0x800 b    RW      Bank ``b``: word ``w`` (0..63) lane ``i`` (0..7),
+  + 32 w + 4 i              32 bits, any value. Not reset (see `Resets`_)
 ==================  ======  ====================================================
 
 Requests that meet
 ------------------
 
-=========================================================  ========================================
+The table lists the cases of the engine where two requests meet on one
+register, memory or beat. The test-chip cases are listed under `Runs`_ and
+`AXI slave`_.
+
+=========================================================  ==============================================
 Case                                                       Outcome
-=========================================================  ========================================
+=========================================================  ==============================================
 Shadow write after a commit is accepted                    Goes to the next commit
 Tap write while ``BUSY``                                   ``PSLVERR``, no effect
-Commit while ``BUSY``                                      Refused, ``ERR.CMT_BUSY``
-Commit and a frame start in the same cycle                 The beat does not land the commit
-Bank write to the active or a pending bank                 ``PSLVERR``, no effect
+Write to a locked bank, its words or its shape registers   ``PSLVERR``, no effect (see `Weight banks and
+                                                           the K window`_)
 Bank read while that bank is being loaded                  Waits until the load ends
+Commit while ``BUSY``                                      Refused, ``ERR.CMT_BUSY``
+Commit that fails several checks                           Every failing check sets its ``ERR`` bit
+Commit and a frame start in the same cycle                 The beat does not land the commit
+Frame start that would land a commit is dropped by an      The commit waits for a later frame start
+overrun
+Frame start replaces a waiting beat that lands a commit    The landing passes to the replacing beat
 Two frame starts compete for a full buffer                 The later replaces the waiting beat
 Counter increment and ``CNT_CLEAR`` in the same cycle      The counter reads 0 afterwards
-Error event and W1C of the same bit in the same cycle      The bit stays set
-``DP_RESET`` and a commit landing in the same cycle        The commit lands; the epoch is current
-=========================================================  ========================================
+Error event and W1C of the same bit in the same cycle      The bit stays set, and ``irq`` with it
+``SNAP`` written while a snapshot is armed                 Ignored
+``SNAP`` write and a beat arrival in the same cycle        The snapshot is taken at a later beat
+Snapshot beat replaced by a frame start                    The snapshot is taken at the replacing beat
+``SNAP`` in the write that sets ``DP_RESET``, or while     Armed for the first beat after the datapath
+``DP_RESET`` is 1                                          reset
+``MON_CTRL`` write and an output beat in the same cycle    The beat belongs to the block before the write
+``DP_RESET`` set in the arrival cycle of a beat            The beat is accepted and dropped. A commit
+                                                           that it lands still lands, and its epoch is
+                                                           current
+``DP_RESET`` set again while ``STATUS.DP_RESET`` is 1      The count starts again (see `Resets`_)
+Commit while ``DP_RESET`` is 1                             Checked as any commit. An accepted set lands
+                                                           as stated under `Resets`_
+``CTRL.ENABLE`` cleared while beats are in the datapath    They finish and leave
+=========================================================  ==============================================
 
 Test-chip build
 ---------------
@@ -992,32 +1201,58 @@ AXI address     Contents
                 ``k`` at ``32 k`` with ``tdata`` in ``[159:0]``, ``tuser`` in
                 ``[163:160]``, ``tlast`` in ``[164]`` and 0 above. Compare:
                 reference beat ``b`` at ``32 b``, see below
-0x20000         Test-chip registers
+0x20000         Test-chip registers, up to 0x20023
 others          Unmapped
 ==============  ==================================================================
 
 The registers are 32 bits. A register at an address with bit 2 set sits in
-bits ``[63:32]`` of the data bus, the others in ``[31:0]``.
+bits ``[63:32]`` of the data bus, the others in ``[31:0]``, and a read of the
+lane of ``TC_SLICE`` returns 0 in ``[63:32]``. Unlisted bits read 0 and ignore
+writes.
 
 ========  ===============  ======  =====  =========================================================
 Address   Name             Access  Reset  Fields
 ========  ===============  ======  =====  =========================================================
-0x20000   ``TC_CTRL``      RW      0      [0] RUN (write 1 to start, reads RUNNING), [1] CAPTURE,
-                                          [2] COMPARE, [15:8] LOOPS (1..255)
-0x20004   ``TC_LEN``       RW      0      [11:0] beats in one pass (16..2048)
+0x20000   ``TC_CTRL``      RW      0      see below
+0x20004   ``TC_LEN``       RW      0      [11:0] beats in one pass, legal 16..2048
 0x20008   ``TC_SKIP``      RW      0      [15:0] symbols per polarization excluded from the count
-                                          at the start of every pass; [1:0] are ignored
-0x2000C   ``TC_STATUS``    RO      0      [0] RUNNING, [1] DONE, [2] ABORTED, [3] REFUSED,
-                                          [4] FULL, [5] RATE_CHANGE, [9:8] ROT_X, [11:10] ROT_Y,
-                                          [12] SWAP
-0x20010   ``TC_ERR_X``     RO      0      symbol errors of output polarization X
-0x20014   ``TC_ERR_Y``     RO      0      symbol errors of output polarization Y
-0x20018   ``TC_COUNT``     RO      0      symbols compared per polarization
-0x2001C   ``TC_CAPT``      RO      0      output beats written by the capture
-0x20020   ``TC_SLICE``     RW      0      [3:0] SHIFT, slicing unit ``2^SHIFT`` (1..8), [5:4] FMT
+                                          at the start of every pass, any value (bits [1:0] are
+                                          ignored)
+0x2000C   ``TC_STATUS``    RO      0      see below
+0x20010   ``TC_ERR_X``     RO      0      [31:0] symbol errors of output polarization X
+0x20014   ``TC_ERR_Y``     RO      0      [31:0] symbol errors of output polarization Y
+0x20018   ``TC_COUNT``     RO      0      [31:0] symbols compared per polarization
+0x2001C   ``TC_CAPT``      RO      0      [31:0] output beats written by the capture
+0x20020   ``TC_SLICE``     RW      0      [3:0] SHIFT, slicing unit ``2^SHIFT``, legal 1..8 with
+                                          ``COMPARE``. [5:4] FMT, the ``MODE.FMT`` codes, legal
+                                          0..2 with ``COMPARE``
 ========  ===============  ======  =====  =========================================================
 
-The counters are 32 bits, saturate, and clear when a run starts.
+The counters saturate at 2^32 - 1 and clear when a run starts.
+
+=====  ===============  ==================================================================
+Bit    ``TC_CTRL``      Meaning
+=====  ===============  ==================================================================
+0      RUN              Write 1 to start a run and 0 to abort one (see `Runs`_). Reads
+                        ``RUNNING``
+1      CAPTURE          The run stores its output beats (see `Capture`_)
+2      COMPARE          The run counts symbol errors (see `Compare`_)
+15:8   LOOPS            Passes of the playback, legal 1..255
+=====  ===============  ==================================================================
+
+=====  ===============  ==================================================================
+Bit    ``TC_STATUS``    Meaning
+=====  ===============  ==================================================================
+0      RUNNING          A run is running
+1      DONE             The last run ended normally
+2      ABORTED          The last run was aborted
+3      REFUSED          A start was refused since the last accepted one
+4      FULL             The capture had more beats than the capture memory holds
+5      RATE_CHANGE      ``mode_rate`` showed another rate in the cycle of the abort
+9:8    ROT_X            Rotation of the lock for output polarization X
+11:10  ROT_Y            Rotation of the lock for output polarization Y
+12     SWAP             The lock pairs each output polarization with the other reference
+=====  ===============  ==================================================================
 
 AXI slave
 ~~~~~~~~~
@@ -1075,24 +1310,17 @@ written data.
 Runs
 ~~~~
 
-Unlisted bits of the test-chip registers read 0 and ignore writes.
-
 Writing ``TC_CTRL`` with RUN set starts a run when none is running. The cycle
-of the start is the cycle in which that write reaches the registers. A write
-with RUN set while a run is running neither starts a run nor sets
-``REFUSED``. The start
+of the start is the cycle in which that write reaches the registers. The start
 is refused, ``TC_STATUS.REFUSED`` is set and no run starts, when
 ``TC_LEN`` is outside 16..2048, ``LOOPS`` is 0, ``CAPTURE`` and
 ``COMPARE`` are both set, ``COMPARE`` is set with a ``TC_SLICE.SHIFT`` outside
 1..8 or a ``TC_SLICE.FMT`` of 3, or ``s_axis_tready`` is low. The checks see
 the values of the write itself, including a ``TC_LEN`` written in the same
 64-bit word, and the write stores ``CAPTURE``, ``COMPARE`` and ``LOOPS``
-whether the start is accepted or refused. A write that leaves out
-byte 0 of ``TC_CTRL`` neither starts nor aborts a run. An accepted start
+whether the start is accepted or refused. An accepted start
 clears ``REFUSED``, ``DONE``, ``ABORTED``, ``FULL``, ``RATE_CHANGE``,
-``ROT_X``, ``ROT_Y``, ``SWAP`` and the counters, and sets ``RUNNING``. A burst accepted before the
-start still finishes normally, and the run's first memory read waits until
-that burst has made its last memory access.
+``ROT_X``, ``ROT_Y``, ``SWAP`` and the counters, and sets ``RUNNING``.
 
 During a run the playback memory is in use, and the capture memory is in use
 when ``CAPTURE`` or ``COMPARE`` is set. ``TC_CTRL``, ``TC_LEN``, ``TC_SKIP``
@@ -1116,11 +1344,9 @@ matches the mode, so the run is aborted (see below) and
 ``TC_STATUS.RATE_CHANGE`` is set with ``ABORTED``. The output beats taken
 before the abort all belong to the old rate. A commit that is pending when
 the run starts lands on the first played frame start that the rules of
-`Settings, commit and epochs`_ allow, with the same outcome. A beat that the
-stream ports deliver in the cycle of the start still enters the engine, and
-when it lands a rate change the run aborts while it waits for its first
-memory read. Software that needs a whole run at one rate checks that
-``STATUS.BUSY`` is 0 before the start. On a test chip whose stream ports are
+`Settings, commit and epochs`_ allow, with the same outcome. Software that
+needs a whole run at one rate checks that ``STATUS.BUSY`` is 0 before the
+start. On a test chip whose stream ports are
 idle only played beats can land a commit, so a rate change is landed by a
 run that aborts with ``RATE_CHANGE``, after which software issues a datapath
 reset and starts the measured run.
@@ -1129,9 +1355,9 @@ Capture and compare take the output beats from the one that leaves L cycles
 after the first played beat. Output beat ``k`` of the run is the output of
 played beat ``k``. The run ends with the output beat of the last played beat,
 in the cycle it is due (L cycles after that beat was played), even when the
-engine dropped it. Each beat taken is stored and counted within 8 cycles, so
-``RUNNING`` falls and ``DONE`` is set 8 cycles after that cycle, and the
-memories stay in use until then.
+engine dropped it. Each beat taken is stored and counted within the run tail
+(see `Fixed delays`_), so ``RUNNING`` falls and ``DONE`` is set one run tail
+after that cycle, and the memories stay in use until then.
 
 A run is aborted by a write with RUN clear, when ``s_axis_tready`` falls (a
 datapath reset, ``CTRL.ENABLE`` cleared), or when ``mode_rate`` changes. The
@@ -1145,22 +1371,37 @@ the engine takes it as any other beat, so after a write or a rate change it
 enters the engine, and after ``s_axis_tready`` fell it does not. Capture and
 compare take no beat from the cycle of the abort on, and take a beat that
 leaves in the cycle of the cause. The beats taken are stored and counted, and
-8 cycles after the abort (9 after the cause) ``RUNNING`` falls and
-``ABORTED`` is set. ``RATE_CHANGE`` is set with it when ``mode_rate`` shows
-another rate in the cycle of the abort, whatever the cause was, so a rate
-change in the cycle after a write or a fall of ``s_axis_tready`` also sets
-it. A run is running until ``RUNNING`` falls, so a cause in the 8 cycles
-after its last output beat was due still aborts it, and ``ABORTED`` is then
-set instead of ``DONE``. Any other cause after the first, or a change of
-``mode_rate`` while no run is running, changes nothing. The counters then
-keep their values. An abort other than by a datapath reset leaves the
-engine's stream open without ``tlast``, so the outputs of the last beats
-played can leave late and only once later input arrives (see `Latency and
-release`_). Software issues a datapath reset before the next run to discard
-them. ``rst_n`` clears every register of the test chip and stops any run. The
-memories keep their contents through ``rst_n``. While ``rst_n`` or its
-synchronizer is active the AXI ready signals are low; an AXI burst in the
-first cycle after that completes normally.
+one run tail after the abort ``RUNNING`` falls and ``ABORTED`` is set.
+``RATE_CHANGE`` is set with it when ``mode_rate`` shows another rate in the
+cycle of the abort, whatever the cause was, so a rate change in the cycle
+after a write or a fall of ``s_axis_tready`` also sets it. A run is running
+until ``RUNNING`` falls, so a cause in the run tail after its last output beat
+was due still aborts it, and ``ABORTED`` is then set instead of ``DONE``. An
+abort other than by a datapath reset leaves the engine's stream open without
+``tlast``, so the outputs of the last beats played can leave late and only
+once later input arrives (see `Latency and release`_). Software issues a
+datapath reset before the next run to discard them. The effect of ``rst_n`` on
+the test chip is listed under `Resets`_.
+
+The table lists the cases where a run meets another request.
+
+=============================================================  ==============================================
+Case                                                           Outcome
+=============================================================  ==============================================
+Write with RUN set while a run is running                      No start, and ``REFUSED`` is unchanged
+Write of ``TC_CTRL`` that leaves out byte 0                    Neither starts nor aborts a run
+Start and a beat on the stream ports in the same cycle         The beat enters the engine. When it lands a
+                                                               rate change, the run aborts while it waits
+                                                               for its first memory read
+Start while a burst accepted before it is in progress          The burst finishes normally, and the run's
+                                                               first memory read waits until the burst has
+                                                               made its last memory access
+Burst accepted in the cycle of the start                       ``SLVERR`` when it addresses a memory in use
+Burst accepted in the cycle in which ``RUNNING`` falls         Served normally
+Two causes of an abort in one cycle, or a cause after the      One abort. ``RATE_CHANGE`` follows the rule
+first                                                          above, and the counters keep their values
+Change of ``mode_rate`` while no run is running                No effect
+=============================================================  ==============================================
 
 Capture
 ~~~~~~~
@@ -1194,9 +1435,8 @@ locks the assignment with the smaller of ``min_r e[0][0][r] + min_r
 e[1][1][r]`` (straight) and ``min_r e[0][1][r] + min_r e[1][0][r]``
 (swapped), straight on a tie, and for each output polarization the rotation
 that gives its minimum, the smallest ``r`` on a tie. ``TC_STATUS`` shows the
-last lock chosen, from at most 8 cycles after the last beat of its window
-leaves. With ``TC_SKIP`` below 4 there is no window, and each pass is locked
-straight with rotation 0.
+last lock chosen (see `Fixed delays`_). With ``TC_SKIP`` below 4 there is no
+window, and each pass is locked straight with rotation 0.
 
 Every beat outside a window is counted: ``TC_COUNT`` adds 4, and each
 mismatch under the lock adds 1 to ``TC_ERR_X`` or ``TC_ERR_Y`` by output
