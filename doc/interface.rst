@@ -947,8 +947,9 @@ to an unmapped address gets ``PSLVERR``, returns 0 and has no effect. Every
 offset that the tables below do not list is unmapped, the words of tap 15 in
 the tap and snapshot pages included. Every ``PSLVERR`` (unmapped address,
 locked tap, bank or shape write) sets ``ERR.APB``. Writes to read-only
-registers are ignored without an error. Reads take one wait state, bank writes
-take several (a bank write is a read-modify-write of one 256-bit word). A read
+registers are ignored without an error. Register reads take one wait state.
+Bank reads and writes go through the weight memory and take several (a bank
+write is a read-modify-write of one 256-bit word). A read
 returns the value the register holds in the first cycle of its access phase,
 the cycle after the setup phase. A register write takes effect at the end of
 the cycle in which ``pready`` is high, and that cycle is the cycle of the
