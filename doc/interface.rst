@@ -699,6 +699,13 @@ epochs. A load sets each accumulator to ``tap << 16`` inside the NTAPS window
 and to 0 outside it, so taps that a later, larger NTAPS brings in start at
 zero.
 
+The step must suit the block length. An update lands two blocks after the
+block that produced it, so a step that is large against the block makes the
+loop oscillate instead of settling. On QPSK at ``|y|^2 = CMA_R`` the model's
+CMA settles for ``B / 2^MU_CMA`` up to 64 slots and oscillates at 128
+(``ADAPT_BLK`` 2 with ``MU_CMA`` 0). Software should keep ``B / 2^MU_CMA`` at
+64 or below. A larger step is legal and is not refused at commit.
+
 Switch to DD
   With ``DD.EN`` set, each block also sums ``|d_q - y_q|^2`` over both
   polarizations. When that sum shifted right by ``log2(B)`` is below
