@@ -160,8 +160,26 @@ task automatic request(input int kind, input bit wait_ack);
   end
 endtask
 
+// SOURCE BOUND
+// Where no beat may be late, the driver holds its own arrivals to the source
+// bound of the interface specification (Latency and release), so that a
+// stall of the source fails as a fault of the testbench. A beat that waits
+// for the cutter counts as arriving when its cutting starts, less one.
+task automatic check_source_bound(input int b, ref longint arrived[$]);
+  settings_t s = plan_cfg[plan_epoch[b]];
+  int ahead = ((s.cpr >> 4) & 7) + 3;  // h = N/8 + 2
+  int bound = 53 - (s.mode & 3);
+  int last = arrived.size() - 1;
+  if (last >= ahead && arrived[last] - arrived[last-ahead] > bound)
+    fail($sformatf("source bound: beat %0d arrived %0d cycles after beat %0d, B is %0d", b,
+                   arrived[last] - arrived[last-ahead], b - ahead, bound));
+  while (arrived.size() > ahead + 1) void'(arrived.pop_front());
+endtask
+
 task automatic plan_drive();
   /*verilator no_inline_task*/
+  longint arrived[$];  // arrivals of the current segment's beats
+  longint cut_start = 0;
   stream_busy = 1'b1;
   for (int b = 0; b < plan_flags.size(); b++) begin
     int flags = plan_flags[b];
@@ -179,6 +197,12 @@ task automatic plan_drive();
       request((flags & PlanSnap) != 0 ? RequestResetSnap : RequestReset, 1'b1);
     else if ((flags & PlanSnap) != 0) request(RequestSnap, 1'b1);
     send_beat((flags & PlanSof) != 0, (flags & PlanLast) != 0);
+    if (b == 0 || (flags & PlanReset) != 0 || cut_start + plan_slots < last_accept + 1)
+      cut_start = last_accept + 1;
+    else cut_start += plan_slots;
+    if ((flags & PlanSof) != 0) arrived.delete();
+    arrived.push_back(cut_start - 1);
+    if (!allow_late) check_source_bound(b, arrived);
     if ((flags & PlanLand) != 0 && plan_epoch[b] > 0 &&
         commit_cycle[plan_epoch[b]-1] >= last_accept)
       fail($sformatf("landing beat %0d arrived in cycle %0d, its commit completed in %0d", b,
