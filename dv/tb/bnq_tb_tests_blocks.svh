@@ -41,7 +41,7 @@ int plan_landings;
 int plan_resets;
 int plan_short;  // ignored tlast
 int plan_snaps;
-real plan_time;  // cycles from the first beat, estimated at short source gaps
+real plan_time;  // cycles from the first beat, at least as few as the source takes
 real plan_last_snap;  // plan_time of the last snapshot
 real plan_cycles_per_beat;
 
@@ -57,7 +57,13 @@ task automatic plan_start(input int mode);
   plan_restart.delete();
   plan_taps.delete();
   plan_slots = mode == BNQ_RATE_4 ? 1 : mode == BNQ_RATE_2 ? 2 : 4;
-  plan_cycles_per_beat = mode == BNQ_RATE_4 ? 2.0 : mode == BNQ_RATE_2 ? 2.5 : 4.0;
+
+  // The plan's time must never run ahead of the source, or a snapshot finds
+  // the control thread still reading the one before and the source stalls.
+  // The source is paced at the mode rate, so the plan counts that rate.
+  gap_kind = GapModeRate;
+  plan_cycles_per_beat = real'(plan_slots);
+
   plan_position = 0;
   plan_segment = 0;
   plan_open = 1'b0;
