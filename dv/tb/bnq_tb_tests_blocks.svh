@@ -41,6 +41,7 @@ int plan_landings;
 int plan_resets;
 int plan_short;  // ignored tlast
 int plan_snaps;
+int plan_want_late;  // beats late by the source bound, or -1 to leave unchecked
 real plan_time;  // cycles from the first beat, at least as few as the source takes
 real plan_last_snap;  // plan_time of the last snapshot
 real plan_cycles_per_beat;
@@ -71,6 +72,7 @@ task automatic plan_start(input int mode);
   plan_resets = 0;
   plan_short = 0;
   plan_snaps = 0;
+  plan_want_late = -1;
   plan_time = 0.0;
   plan_last_snap = -1.0e6;
   snap_epoch.delete();
@@ -143,6 +145,7 @@ int commits_done;
 longint commit_cycle[$];
 bit drive_done;
 longint drive_stall;
+int bound_late;  // beats whose h-th successor in the segment came later than B
 
 int snap_addr[$];
 bit snap_unread;
@@ -167,18 +170,21 @@ task automatic request(input int kind, input bit wait_ack);
 endtask
 
 // SOURCE BOUND
-// Where no beat may be late, the driver holds its own arrivals to the source
-// bound of the interface specification (Latency and release), so that a
-// stall of the source fails as a fault of the testbench. A beat that waits
-// for the cutter counts as arriving when its cutting starts, less one.
+// The driver counts the beats that its own arrivals make late by the source
+// bound of the interface specification (Latency and release). Where no beat
+// may be late, each of them fails as a fault of the testbench. A beat that
+// waits for the cutter counts as arriving when its cutting starts, less one.
 task automatic check_source_bound(input int b, ref longint arrived[$]);
   settings_t s = plan_cfg[plan_epoch[b]];
   int ahead = ((s.cpr >> 4) & 7) + 3;  // h = N/8 + 2
   int bound = 53 - (s.mode & 3);
   int last = arrived.size() - 1;
-  if (last >= ahead && arrived[last] - arrived[last-ahead] > bound)
-    fail($sformatf("source bound: beat %0d arrived %0d cycles after beat %0d, B is %0d", b,
-                   arrived[last] - arrived[last-ahead], b - ahead, bound));
+  if (last >= ahead && arrived[last] - arrived[last-ahead] > bound) begin
+    bound_late++;
+    if (!allow_late)
+      fail($sformatf("source bound: beat %0d arrived %0d cycles after beat %0d, B is %0d", b,
+                     arrived[last] - arrived[last-ahead], b - ahead, bound));
+  end
   while (arrived.size() > ahead + 1) void'(arrived.pop_front());
 endtask
 
@@ -208,7 +214,7 @@ task automatic plan_drive();
     else cut_start += plan_slots;
     if ((flags & PlanSof) != 0) arrived.delete();
     arrived.push_back(cut_start - 1);
-    if (!allow_late) check_source_bound(b, arrived);
+    check_source_bound(b, arrived);
     if ((flags & PlanLand) != 0 && plan_epoch[b] > 0 &&
         commit_cycle[plan_epoch[b]-1] >= last_accept)
       fail($sformatf("landing beat %0d arrived in cycle %0d, its commit completed in %0d", b,
@@ -376,6 +382,7 @@ task automatic run_plan(input bit want_clamps);
   commits_done = 0;
   drive_done = 1'b0;
   drive_stall = 0;
+  bound_late = 0;
   snap_unread = 1'b0;
   snaps_read = 0;
   dd_seen = 0;
@@ -397,6 +404,15 @@ task automatic run_plan(input bit want_clamps);
   $display("%0d snapshots read, %0d in DD, %0d monitor reads compared, %0d unsure",
            snaps_read, dd_seen, mon_compared, mon_unsure);
   $display("%0d cycles of source stall", drive_stall);
+  if (plan_want_late >= 0) begin
+    $display("%0d beats late by the source bound, %0d by the model", bound_late, late_seen);
+    if (bound_late != plan_want_late)
+      fail($sformatf("the source makes %0d beats late by the source bound, the plan %0d",
+                     bound_late, plan_want_late));
+    if (late_seen < bound_late)
+      fail($sformatf("the model gives %0d late beats, the source bound %0d", late_seen,
+                     bound_late));
+  end
   if (commits_done != plan_cfg.size() - 1)
     fail($sformatf("%0d commits made for %0d epochs", commits_done, plan_cfg.size()));
   if (resets_done != plan_resets)
@@ -690,6 +706,46 @@ task automatic test_blocks_reset_snap_short();
   run_plan(1'b0);
 endtask
 
+// LATE BEATS AROUND A COMMIT WITH RESTART
+// Mode 4 at the mode rate with N = 32, so h is 6 and B is 53. The source
+// pauses after the landing beat of an epoch with restart, then before its
+// beat 128 with the next commit (with restart) requested after that beat,
+// and then before the next landing beat. The two first pauses make 1 and 6
+// beats late by the source bound. The beats before each landing have no
+// bound, and the model's readiness rule alone decides whether they are late.
+task automatic test_blocks_late_restart();
+  /*verilator no_inline_task*/
+  settings_t base = default_settings(BNQ_RATE_4, 15);
+  settings_t first = adapt_settings(base, 15, 1'b1, 0, 6, 31, 1'b0);
+  settings_t second = adapt_settings(base, 9, 1'b1, 1, 0, 0, 1'b0);
+  settings_t third = adapt_settings(base, 3, 1'b1, 1, 31, 0, 1'b0);
+  allow_late = 1'b1;
+  plan_start(BNQ_RATE_4);
+  plan_epoch_add(first, 1'b1, 1'b1);
+  plan_epoch_add(second, 1'b1, 1'b0);
+  plan_epoch_add(third, 1'b1, 1'b1);
+
+  // pause right after the landing beat
+  plan_beat(PlanLand, -1);
+  plan_to(64);
+  plan_beat(PlanCommit, -1);
+  plan_to(400);
+  plan_beat(PlanLand, -1);
+  plan_beat(0, 100);
+
+  // pause before beat 128, then the next commit
+  plan_to(128);
+  plan_beat(PlanCommit, 99);
+
+  // pause before the next landing beat
+  plan_to(300);
+  plan_beat(PlanLand, 100);
+  plan_to(100);
+  plan_beat(PlanLast, -1);
+  plan_want_late = 7;
+  run_plan(1'b0);
+endtask
+
 task automatic run_blocks_test(output bit found);
   found = 1;
   case (test_name)
@@ -706,6 +762,7 @@ task automatic run_blocks_test(output bit found);
     "blocks_reset_snap_m2": test_blocks_reset(BNQ_RATE_2, 1'b1);
     "blocks_reset_snap_m1": test_blocks_reset(BNQ_RATE_1, 1'b1);
     "blocks_reset_snap_short": test_blocks_reset_snap_short();
+    "blocks_late_restart": test_blocks_late_restart();
     default: found = 0;
   endcase
 endtask

@@ -1,6 +1,7 @@
 TOP_TESTS += tb_blocks_sweep_m4 tb_blocks_sweep_m2 tb_blocks_sweep_m1 tb_blocks_stream_m4 \
 	tb_blocks_stream_m2 tb_blocks_stream_m1 tb_blocks_reset_m4 tb_blocks_reset_m2 tb_blocks_reset_m1 \
-	tb_blocks_reset_snap_m4 tb_blocks_reset_snap_m2 tb_blocks_reset_snap_m1 tb_blocks_reset_snap_short
+	tb_blocks_reset_snap_m4 tb_blocks_reset_snap_m2 tb_blocks_reset_snap_m1 tb_blocks_reset_snap_short \
+	tb_blocks_late_restart
 
 # STEP SIZES, BLOCK LENGTHS AND TAP COUNTS AT THE BLOCK GRID
 tb_blocks_sweep_m4:
@@ -44,3 +45,7 @@ tb_blocks_reset_snap_m1:
 
 tb_blocks_reset_snap_short:
 	$(call sim_test,$@,$(TB_F),$(TB_C),bnq_tb,534,+TEST=blocks_reset_snap_short,)
+
+# LATE BEATS AROUND A COMMIT WITH RESTART
+tb_blocks_late_restart:
+	$(call sim_test,$@,$(TB_F),$(TB_C),bnq_tb,541,+TEST=blocks_late_restart,)
