@@ -271,6 +271,7 @@ module bnq_adapt #(
   // An epoch without DD.EN that follows one with it leaves out its blocks that start before slot 128,
   // so that the old epoch's last slots can wait for their decisions without a second error pipeline.
   // Its adaptation then starts at the first block left in, which takes the epoch start.
+  // The skip ends there, because the slot offset wraps every 2^14 slots and would start it again.
   reg                      adapt_last_dd_q;
   reg                      adapt_skip_q;
   wire                     adapt_skip_epoch;
@@ -313,7 +314,7 @@ module bnq_adapt #(
       adapt_out_idx_q  <= adapt_out_idx_q + {{(ADAPT_FIFO_AW - 1) {1'b0}}, 1'b1};
       adapt_out_gen_q  <= adapt_out_gen;
       adapt_last_dd_q  <= adapt_out_dd_en;
-      adapt_skip_q     <= adapt_skip_epoch;
+      adapt_skip_q     <= adapt_skip_epoch && !adapt_out_resume;
     end
   end
 
