@@ -45,6 +45,8 @@ module bnq_adapt_tb;
   localparam int Qam64Unit = 32;  // 64QAM unit for DEC_SHIFT 5
   localparam int EarlySlots = 96;
   localparam int LateSlots = 600;
+  localparam int LongEpochs = 8;
+  localparam int OffsetWrap = 16384;  // data slots after which a 14-bit slot offset wraps
 
   // DUT
   logic clk;
@@ -129,6 +131,7 @@ module bnq_adapt_tb;
   int dd_rises;
   logic dd_seen;
   int fb_delay;
+  bit long_run;
 
   initial begin
     clk = 1'b0;
@@ -156,6 +159,8 @@ module bnq_adapt_tb;
   int dist_n[Epochs][2];
   int epoch_len[Epochs];
   int epoch_seen[Epochs];
+  int data_mismatches[Epochs];
+  int first_mismatch[Epochs];  // data slot of the epoch
   bit epoch_measured[Epochs];
 
   // Slots whose error used RDE, to show that both QAM epochs switch inside the epoch.
@@ -221,8 +226,11 @@ module bnq_adapt_tb;
           fb_ref_line.push_back(ref_bits);
           for (int i = 0; i < 4 * slot_s[slots_out]; i++)
           want[i*BNQ_MIMO_W+:BNQ_MIMO_W] = y[i][BNQ_MIMO_W-1:0];
-          if (mimo_data !== want)
+          if (mimo_data !== want) begin
             fail($sformatf("slot %0d: data %h, expected %h", slots_out, mimo_data, want));
+            if (data_mismatches[ep] == 0) first_mismatch[ep] = epoch_seen[ep];
+            data_mismatches[ep]++;
+          end
           if (mimo_sat != sat[0])
             fail($sformatf(
                  "slot %0d: %0d clipped MIMO values, expected %0d", slots_out, mimo_sat, sat[0]));
@@ -517,6 +525,144 @@ module bnq_adapt_tb;
     in_valid <= 1'b0;
   endtask
 
+  // LONG EPOCHS AFTER DD
+  // Each DD epoch is followed by a 16QAM epoch without DD.EN that runs for more than 2^14 data slots,
+  // so a slot offset of 14 bits wraps inside it. The ones with RESTART move from CMA to RDE early, so
+  // a second start of the adaptation would show as a return to CMA. The others stay on CMA, whose
+  // gradient moves the taps at every block.
+  localparam bit LongRestart[LongEpochs] = '{0, 1, 0, 0, 0, 1, 0, 0};
+  localparam int LongBlk[LongEpochs] = '{2, 2, 3, 2, 2, 3, 3, 3};  // ADAPT_BLK
+  int long_slots[LongEpochs];
+  logic [BNQ_CFG_W-1:0] long_cfgs[LongEpochs];
+
+  function automatic int left_out(input int blk);
+    return (blk == 256) ? 256 : 128;
+  endfunction
+
+  function automatic logic [BNQ_CFG_W-1:0] long_cfg(input int idx, input int rate_code);
+    logic [BNQ_CFG_W-1:0] cfg = '0;
+    cfg[BNQ_CFG_RATE+:2] = rate_code[1:0];
+    cfg[BNQ_CFG_NTAPS+:4] = 4'd15;
+    cfg[BNQ_CFG_ADAPT_EN] = 1'b1;
+    cfg[BNQ_CFG_ADAPT_BLK+:3] = 3'(LongBlk[idx]);
+    if (idx % 2 == 0) begin
+      cfg[BNQ_CFG_MU_CMA+:5] = 5'($urandom_range(2, 0));
+      cfg[BNQ_CFG_MU_DD+:5] = 5'($urandom_range(3, 1));
+      cfg[BNQ_CFG_CMA_R+:24] = 24'd32768;
+      cfg[BNQ_CFG_DEC_SHIFT+:4] = 4'd7;
+      cfg[BNQ_CFG_DD_EN] = 1'b1;
+      cfg[BNQ_CFG_DD_HOLD+:4] = 4'($urandom_range(3, 1));
+      cfg[BNQ_CFG_DD_THR+:16] = 16'd3000;
+      cfg[BNQ_CFG_RESTART] = 1'b1;
+    end else begin
+      cfg[BNQ_CFG_FMT+:2] = 2'd1;
+      cfg[BNQ_CFG_MU_CMA+:5] = 5'(LongBlk[idx]);  // the step per slot of a 32-slot block at MU_CMA 0
+      cfg[BNQ_CFG_MU_DD+:5] = 5'd20;
+      cfg[BNQ_CFG_CMA_R+:24] = 24'(QamCmaR);
+      cfg[BNQ_CFG_DEC_SHIFT+:4] = 4'd6;
+      cfg[BNQ_CFG_RESTART] = LongRestart[idx];
+      cfg[BNQ_CFG_CMA_BLOCKS+:4] = LongRestart[idx] ? 4'd1 : 4'd15;
+    end
+    return cfg;
+  endfunction
+
+  task automatic run_long();
+    for (int idx = 0; idx < LongEpochs; idx++) begin
+      logic [BNQ_CFG_W-1:0] cfg;
+      int blk = 1 << (LongBlk[idx] + 5);
+      bit new_seg = 1'b1;
+      bit estart = 1'b1;
+      epoch ^= 1;
+      while (outstanding[epoch] != 0) idle(1);
+      rate = $urandom_range(2, 0);
+      fmt = idx % 2;
+      cur_epoch_idx = idx;
+      $display("cycle %0d: epoch %0d starts, %0d slots out of %0d", cycle, idx, slots_out,
+               slot_pad.size());
+      cfg = long_cfg(idx, rate);
+      long_cfgs[idx] = cfg;
+      if (cfg[BNQ_CFG_RESTART]) begin
+        for (int i = 0; i < 120; i++) taps_reg[i] = 0;
+        taps_reg[(0*15+7)*2] = 1024;
+        taps_reg[(3*15+7)*2] = 1024;
+      end
+      csr_taps = pack_taps(taps_reg);
+      if (epoch) csr_cfg1 = cfg;
+      else csr_cfg0 = cfg;
+      bnq_adapt_ref_cfg(ref_h, epoch, cfg, taps_reg);
+      theta = 0.05 * (idx + 1);
+      phase = (idx % 2 == 0) ? 0.0 : 0.4;
+      // The first update after the wrap lands two blocks after the first block left in.
+      long_slots[idx] = (idx % 2 == 0) ? 2000 : OffsetWrap + left_out(blk) + 3 * blk;
+      epoch_len[idx] = long_slots[idx];
+      seg_id++;
+      for (int j = 0; j < long_slots[idx]; j++) begin
+        logic [BNQ_TAG_W-1:0] tag = '0;
+        tag[BNQ_TAG_EPOCH] = epoch[0];
+        tag[BNQ_TAG_SEG] = seg_id[0];
+        tag[BNQ_TAG_BEAT] = (j % (1 << rate) == 0);
+        tag[BNQ_TAG_ESTART] = estart;
+        tag[BNQ_TAG_SSTART] = new_seg && (idx == 0);
+        send_data(4 >> rate, tag, new_seg, estart);
+        new_seg = 1'b0;
+        estart  = 1'b0;
+      end
+      begin
+        automatic int state[3];
+        bnq_adapt_ref_state(ref_h, state);
+        model_dd[idx] = state[0];
+      end
+    end
+    bnq_adapt_ref_close(ref_h);
+    begin
+      logic [BNQ_TAG_W-1:0] tag = '0;
+      tag[BNQ_TAG_PAD]   = 1'b1;
+      tag[BNQ_TAG_EPOCH] = epoch[0];
+      tag[BNQ_TAG_SEG]   = seg_id[0];
+      send_pad(4 >> rate, tag);
+    end
+    @(posedge clk);
+    in_valid <= 1'b0;
+  endtask
+
+  // The stimulus must reach the case: every long epoch follows a DD epoch that reached DD, adapts
+  // without DD.EN, and has its slots checked past the first update after the wrap.
+  task automatic check_long();
+    for (int idx = 0; idx < LongEpochs; idx++) begin
+      automatic int blk = 1 << (LongBlk[idx] + 5);
+      automatic int reach = OffsetWrap + left_out(blk) + 2 * blk;
+      automatic int rde_want = LongRestart[idx] ? long_slots[idx] - left_out(blk) - 16 * blk : 0;
+      $display("epoch %0d: %0d slots checked, block %0d, RESTART %0d, DD.EN %0d, model DD mode %0d",
+               idx, epoch_seen[idx], blk, long_cfgs[idx][BNQ_CFG_RESTART],
+               long_cfgs[idx][BNQ_CFG_DD_EN], model_dd[idx]);
+      if (data_mismatches[idx] != 0)
+        $display("epoch %0d: %0d slots differ from the model, the first at data slot %0d of the epoch",
+                 idx, data_mismatches[idx], first_mismatch[idx]);
+      if (idx % 2 == 0) begin
+        if (model_dd[idx] == 0) fail($sformatf("epoch %0d: the stimulus never reached DD", idx));
+      end else begin
+        if (!long_cfgs[idx-1][BNQ_CFG_DD_EN] || long_cfgs[idx][BNQ_CFG_DD_EN] ||
+            !long_cfgs[idx][BNQ_CFG_ADAPT_EN])
+          fail($sformatf("epoch %0d: not an adapting epoch without DD.EN after one with it", idx));
+        if (epoch_seen[idx] <= reach)
+          fail($sformatf("epoch %0d: %0d slots checked, %0d needed", idx, epoch_seen[idx], reach + 1));
+        // RDE starts 16 blocks after the first block left in, or never when CMA_BLOCKS is 15.
+        $display("epoch %0d: %0d slots with RDE, expected %0d", idx, rde_slots[idx], rde_want);
+        if (rde_slots[idx] != rde_want)
+          fail($sformatf("epoch %0d: %0d slots with RDE, expected %0d", idx, rde_slots[idx], rde_want));
+      end
+    end
+    begin
+      automatic int with_restart = 0;
+      automatic int without_restart = 0;
+      for (int idx = 1; idx < LongEpochs; idx += 2)
+        if (long_cfgs[idx][BNQ_CFG_RESTART]) with_restart++;
+        else without_restart++;
+      if (with_restart == 0 || without_restart == 0)
+        fail("the long epochs do not cover both settings of RESTART");
+    end
+  endtask
+
   // WATCHDOG
   initial begin
     repeat (WatchdogCycles) @(posedge clk);
@@ -547,7 +693,9 @@ module bnq_adapt_tb;
     @(posedge clk);
     fb_delay = $urandom_range(70, 20);
     $display("decision feedback %0d cycles after the MIMO output", fb_delay);
-    run();
+    long_run = $test$plusargs("LONG_AFTER_DD");
+    if (long_run) run_long();
+    else run();
     while (slots_out < slot_pad.size() || fb_due.size() > 0) @(posedge clk);
     repeat (40) @(posedge clk);
     if (sat_err_got != sat_err_want)
@@ -564,16 +712,17 @@ module bnq_adapt_tb;
       if (dd_rises != state[2]) fail("number of switches to DD differs from the model");
       if (sing_got != state[1]) fail("singularity rebuild count differs from the model");
     end
+    if (long_run) check_long();
     // The stimulus must reach the new paths: DD in every adapting DD epoch, none in the frozen one,
     // and a rebuild in the singularity epoch.
-    for (int idx = FirstDd; idx < Epochs; idx++) begin
+    for (int idx = FirstDd; idx < Epochs && !long_run; idx++) begin
       $display("epoch %0d: model DD mode %0d, rebuilds so far %0d", idx, model_dd[idx],
                model_sing[idx]);
       if (idx != SingEpoch && idx != FrozenDd && model_dd[idx] == 0)
         fail($sformatf("epoch %0d: the stimulus never reached DD", idx));
     end
-    if (model_dd[FrozenDd] != 0) fail("the frozen epoch switched to DD");
-    if (model_sing[SingEpoch] == model_sing[SingEpoch-1])
+    if (!long_run && model_dd[FrozenDd] != 0) fail("the frozen epoch switched to DD");
+    if (!long_run && model_sing[SingEpoch] == model_sing[SingEpoch-1])
       fail("no singularity rebuild in its epoch");
     for (int idx = 0; idx < Epochs; idx++) begin
       if (epoch_measured[idx]) begin
@@ -586,7 +735,7 @@ module bnq_adapt_tb;
           fail($sformatf("epoch %0d: CMA did not reduce the modulus error", idx));
       end
     end
-    for (int idx = 0; idx < Epochs; idx++) begin
+    for (int idx = 0; idx < Epochs && !long_run; idx++) begin
       automatic bit qam = (idx == 4 || idx == 5);
       automatic bit qpsk = (idx < 4 || idx == 6 || idx == 7 || idx > 10);
       $display("epoch %0d: %0d of %0d slots with RDE", idx, rde_slots[idx], epoch_len[idx]);

@@ -1,5 +1,5 @@
 ADAPT_C := --c-include dv/model dv/adapt/bnq_adapt_ref.c $(sort $(wildcard dv/model/bnq_model*.c))
-UNIT_TESTS += adapt_seed1 adapt_seed2 adapt_random_start
+UNIT_TESTS += adapt_seed1 adapt_seed2 adapt_random_start adapt_dd_long
 
 adapt_seed1:
 	$(call sim_test,$@,dv/adapt/tb.f,$(ADAPT_C),bnq_adapt_tb,1,,)
@@ -10,3 +10,7 @@ adapt_seed2:
 # Every flop of both units starts from a random value.
 adapt_random_start:
 	$(call sim_test,$@,dv/adapt/tb.f,$(ADAPT_C),bnq_adapt_tb,3,,bnq_mimo bnq_mimo_lane bnq_adapt bnq_adapt_err bnq_adapt_sing bnq_adapt_queue bnq_adapt_switch bnq_adapt_grad bnq_adapt_tap)
+
+# Epochs without DD.EN after a DD epoch, each longer than 2^14 data slots.
+adapt_dd_long:
+	$(call sim_test,$@,dv/adapt/tb.f,$(ADAPT_C),bnq_adapt_tb,4,+LONG_AFTER_DD,)
