@@ -651,9 +651,9 @@ Epoch after DD
   offset carries ESTART, and LOAD when the set has ``RESTART``. The direct
   entry and the queue cannot then deliver a slot in the same cycle, which the
   entry mux relies on. The offsets of both sides are 14 bits and wrap every
-  2^14 data slots, which keeps the block index but not the offset. The test
-  for the left-out slots compares the wrapped offset, so in such an epoch the
-  left-out stretch and the new start after it recur every 2^14 data slots.
+  2^14 data slots, which keeps the block index but not the offset. The
+  leave-out flag (``adapt_skip_q``) therefore clears at the slot that ends
+  the left-out stretch, so that the wrapped offset cannot start it again.
 
 RDE count
   Blocks are counted as their last slot leaves the MIMO (``adapt_blocks_q``,
