@@ -1461,6 +1461,153 @@ task automatic test_axi_strobes();
   finish_test(0);
 endtask
 
+// AXI: REGISTER BURSTS THAT RUN PAST THE LAST REGISTER
+// Every beat is decoded on its own: the register beats take effect with OKAY,
+// the beats past TC_SLICE get DECERR, change nothing and read 0, and bresp is
+// DECERR. The test keeps its own copy of the registers from their field
+// masks, and no run starts, so the read-only registers stay at their reset 0.
+int reg_shadow[BNQ_TC_REG_END/4];
+
+function automatic int reg_field_mask(input int offset);
+  case (offset)
+    BNQ_TC_REG_CTRL: return 32'hFF06;  // RUN reads RUNNING
+    BNQ_TC_REG_LEN: return 32'h0FFF;
+    BNQ_TC_REG_SKIP: return 32'hFFFF;
+    BNQ_TC_REG_SLICE: return 32'h003F;
+    default: return 0;
+  endcase
+endfunction
+
+function automatic bit reg_mapped(input int addr);
+  return addr >= RegBase && addr < RegBase + BNQ_TC_REG_END;
+endfunction
+
+function automatic bit [63:0] shadow_lane(input int addr);
+  int offset = (addr & ~7) - RegBase;
+  bit [63:0] lane = '0;
+  lane[31:0] = reg_shadow[offset/4];
+  if (offset + 4 < BNQ_TC_REG_END) lane[63:32] = reg_shadow[offset/4+1];
+  return lane;
+endfunction
+
+task automatic shadow_write(input int addr, input int size, input bit [63:0] data);
+  bit [7:0] lanes = beat_lanes(addr, size);
+  for (int half = 0; half < 2; half++) begin
+    int offset = (addr & ~7) - RegBase + 4 * half;
+    int keep = 0;
+    for (int j = 0; j < 4; j++) if (!lanes[4*half+j]) keep |= 32'hFF << (8 * j);
+    if (offset < BNQ_TC_REG_END)
+      reg_shadow[offset/4] = ((reg_shadow[offset/4] & keep) | (data[32*half+:32] & ~keep)) &
+                             reg_field_mask(offset);
+  end
+endtask
+
+task automatic check_regs(input string what);
+  int value;
+  for (int offset = 0; offset < BNQ_TC_REG_END; offset += 4) begin
+    expect_model(offset, reg_shadow[offset/4], $sformatf("%s, register 0x%h", what, offset));
+    reg_read(offset, value);
+    if (value != reg_shadow[offset/4])
+      fail($sformatf("%s: register 0x%h reads 0x%h, the test expects 0x%h", what, offset, value,
+                     reg_shadow[offset/4]));
+  end
+endtask
+
+function automatic string burst_name(input int addr, input int len, input int size, input int burst);
+  return $sformatf("%s of %0d %0d-bit beats at 0x%h", burst == BNQ_AXI_WRAP ? "WRAP" : "INCR", len + 1,
+                   8 << size, addr);
+endfunction
+
+// Counts the register beats, which must be more than none and fewer than all.
+function automatic int partial_beats(input int addr, input int len, input int size, input int burst);
+  int count = 0;
+  for (int k = 0; k <= len; k++) count += reg_mapped(bnq_tc_beat_addr(addr, len, size, burst, k));
+  return count;
+endfunction
+
+task automatic partial_write(input int addr, input int len, input int size, input int burst);
+  bit [63:0] data[$];
+  int prev_b = blocking_b;
+  longint start = cycle;
+  int bresp;
+  string what = {"write ", burst_name(addr, len, size, burst)};
+  for (int k = 0; k <= len; k++) begin
+    int a = bnq_tc_beat_addr(addr, len, size, burst, k);
+    bit [63:0] d = {$urandom, $urandom};
+    if ((a & ~7) == RegBase) d[BNQ_TC_CTRL_RUN] = 1'b0;  // no start
+    data.push_back(d);
+    if (reg_mapped(a)) shadow_write(a, size, d);
+  end
+  queue_write_data(BlockingId, addr, len, size, burst, data);
+  while (blocking_b == prev_b) begin
+    step();
+    if (cycle - start > AxiTimeout) begin
+      fail($sformatf("%s never answered", what));
+      finish_test(0);
+    end
+  end
+  bresp = blocking_bresp.pop_front();
+  if (bresp != BNQ_AXI_DECERR) fail($sformatf("%s: bresp %0d, expected DECERR", what, bresp));
+  check_regs(what);
+endtask
+
+task automatic partial_read(input int addr, input int len, input int size, input int burst);
+  longint start = cycle;
+  string what = {"read ", burst_name(addr, len, size, burst)};
+  blocking_rdata.delete();
+  blocking_rresp.delete();
+  queue_read(BlockingId, addr, len, size, burst);
+  while (blocking_rdata.size() <= len) begin
+    step();
+    if (cycle - start > AxiTimeout) begin
+      fail($sformatf("%s never finished", what));
+      finish_test(0);
+    end
+  end
+  for (int k = 0; k <= len; k++) begin
+    int a = bnq_tc_beat_addr(addr, len, size, burst, k);
+    bit [63:0] data = blocking_rdata.pop_front();
+    int resp = blocking_rresp.pop_front();
+    int want_resp = reg_mapped(a) ? BNQ_AXI_OKAY : BNQ_AXI_DECERR;
+    bit [63:0] want = reg_mapped(a) ? shadow_lane(a) : '0;
+    if (resp != want_resp || data != want)
+      fail($sformatf("%s: beat %0d at 0x%h has rresp %0d and data 0x%h, expected %0d and 0x%h", what, k, a,
+                     resp, data, want_resp, want));
+  end
+  blocking_rsample.delete();
+endtask
+
+task automatic test_axi_partial();
+  /*verilator no_inline_task*/
+  int addrs[6] = '{RegBase + BNQ_TC_REG_SLICE, RegBase + BNQ_TC_REG_SLICE, RegBase + BNQ_TC_REG_LEN,
+                   RegBase + BNQ_TC_REG_SKIP, RegBase + BNQ_TC_REG_COUNT, RegBase + BNQ_TC_REG_CAPT};
+  int lens[6] = '{3, 7, 11, 5, 7, 15};
+  int sizes[6] = '{2, 3, 2, 3, 3, 2};
+  int bursts[6] = '{BNQ_AXI_INCR, BNQ_AXI_INCR, BNQ_AXI_INCR, BNQ_AXI_INCR, BNQ_AXI_WRAP, BNQ_AXI_WRAP};
+  check_regs("after reset");
+  for (int i = 0; i < 6; i++) begin
+    int count = partial_beats(addrs[i], lens[i], sizes[i], bursts[i]);
+    if (count == 0 || count > lens[i])
+      fail($sformatf("%s has %0d register beats, the test needs a burst that is partly mapped",
+                     burst_name(addrs[i], lens[i], sizes[i], bursts[i]), count));
+  end
+
+  // once at full rate and once with random gaps
+  for (int round = 0; round < 2; round++) begin
+    if (round == 0) full_rate_axi();
+    else random_axi();
+    for (int i = 0; i < 6; i++) begin
+      partial_write(addrs[i], lens[i], sizes[i], bursts[i]);
+      partial_read(addrs[i], lens[i], sizes[i], bursts[i]);
+    end
+  end
+  axi_wait_idle();
+  $display("responses: B %0d/%0d/%0d/%0d R %0d/%0d/%0d/%0d", b_resp_count[0], b_resp_count[1],
+           b_resp_count[2], b_resp_count[3], r_resp_count[0], r_resp_count[1], r_resp_count[2],
+           r_resp_count[3]);
+  finish_test(0);
+endtask
+
 task automatic run_test();
   case (test_name)
     "axi_bursts": test_axi_bursts();
@@ -1492,6 +1639,7 @@ task automatic run_test();
     "axi_hold_w": test_axi_hold_w();
     "axi_wrap": test_axi_wrap();
     "axi_strobes": test_axi_strobes();
+    "axi_partial": test_axi_partial();
     "cmp_16qam": test_cmp_qam(BNQ_FMT_QAM16, BNQ_RATE_2, 20.0);
     "cmp_64qam": test_cmp_qam(BNQ_FMT_QAM64, BNQ_RATE_4, 26.0);
     default: begin
