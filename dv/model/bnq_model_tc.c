@@ -77,6 +77,7 @@ typedef struct {
 
 typedef struct {
   int used, write, id, addr, len, size, burst, region, resp, amb;
+  int outside; /* some beat lies outside region and gets DECERR on its own */
   int beats, worst_seen, busy;
   int timed; /* accepted on an idle read channel, so its beats sample known cycles */
   long long accept, presented;
@@ -1017,7 +1018,7 @@ static tc_burst *burst_new(tc_model *m) {
   return 0;
 }
 
-/* Checks a burst at its acceptance and returns the response every beat must carry. */
+/* Checks a burst at its acceptance and returns the response of the burst, the worst of its beats. */
 static int burst_accept(tc_model *m, long long cycle, int write, int id, int addr, int len, int size, int burst) {
   tc_burst *b = burst_new(m);
   if (!b) return RESP_SLVERR;
@@ -1031,9 +1032,10 @@ static int burst_accept(tc_model *m, long long cycle, int write, int id, int add
   b->worst_seen = 0;
   int region = region_of(addr);
   int unmapped = region == REGION_NONE;
-  if (size <= 3)
-    for (int k = 0; k <= len && !unmapped; k++)
-      if (region_of(bnq_tc_beat_addr(addr, len, size, burst, k)) != region) unmapped = 1;
+  int outside = 0;
+  if (size <= 3 && !unmapped)
+    for (int k = 0; k <= len && !outside; k++)
+      if (region_of(bnq_tc_beat_addr(addr, len, size, burst, k)) != region) outside = 1;
   int wrap_bad = burst == 2 && len != 1 && len != 3 && len != 7 && len != 15;
   int cross = 0;
   if (burst == 1 && size <= 3) {
@@ -1052,8 +1054,14 @@ static int burst_accept(tc_model *m, long long cycle, int write, int id, int add
     b->resp = busy ? RESP_SLVERR : RESP_OKAY;
     b->busy = busy || amb;
     b->amb = region != REGION_REGS && amb;
+    b->outside = outside;
   }
-  return b->amb ? RESP_OKAY_OR_SLVERR : b->resp;
+  return b->amb ? RESP_OKAY_OR_SLVERR : b->outside ? RESP_DECERR : b->resp;
+}
+
+/* Response of the beat at address a */
+static int beat_resp(const tc_burst *b, int a) {
+  return b->outside && region_of(a) != b->region ? RESP_DECERR : b->resp;
 }
 
 static tc_burst *burst_find(tc_model *m, int write, int id, int need_beats) {
@@ -1140,7 +1148,7 @@ static void wbeat_apply(tc_model *m, tc_burst *b, const tc_wbeat *w) {
   int a = bnq_tc_beat_addr(b->addr, b->len, b->size, b->burst, b->beats);
   int last = b->beats == b->len;
   if (w->last != last) tc_fail(m, "testbench: wlast %d on beat %d of a %d-beat burst", w->last, b->beats, b->len + 1);
-  if (b->resp == RESP_OKAY && !b->amb) {
+  if (beat_resp(b, a) == RESP_OKAY && !b->amb) {
     mem_write(m, b->region, w->cycle, a, b->size, w->data, w->strb, write_timed(m, b, w));
   } else if (b->amb) {
     b->buf = realloc(b->buf, sizeof(tc_wbeat) * (size_t)(b->nbuf + 1));
@@ -1194,7 +1202,7 @@ int bnq_tc_b(void *h, long long cycle, int id, int resp) {
     return -1;
   }
   if (b->beats <= b->len) tc_fail(m, "bresp for id %d before the last write beat", id);
-  int want = b->resp;
+  int want = b->outside ? RESP_DECERR : b->resp;
   if (b->amb) {
     if (resp != RESP_OKAY && resp != RESP_SLVERR)
       tc_fail(m, "bresp %d for a burst at 0x%05x near a run edge, expected OKAY or SLVERR", resp, b->addr);
@@ -1245,6 +1253,18 @@ static int reg_beat_at(const tc_model *m, long long cycle) {
   return hit;
 }
 
+/* An idle read channel with rready high since the AR handshake reads beat 0 in cycle accept + 2 and
+   each later beat in the next cycle, but a beat waits a cycle for a write beat that reaches the
+   registers then. A write beat whose reach is not exact leaves the rest of the burst untimed. */
+static void read_sample(tc_model *m, tc_burst *b) {
+  if (!b->timed || m->rready_low >= b->accept) return;
+  long long s = b->beats == 0 ? b->accept + READ_ISSUE : b->sample + 1;
+  int hit;
+  while ((hit = reg_beat_at(m, s)) > 0) s++;
+  if (hit < 0) b->timed = 0;
+  b->sample = s;
+}
+
 /* Checks a read beat against the memories or the register history. Returns
    -1 for a beat of no outstanding burst, 1 for a beat that failed a check. */
 int bnq_tc_r(void *h, long long cycle, int id, const svBitVecVal *data, int resp, int last) {
@@ -1259,7 +1279,7 @@ int bnq_tc_r(void *h, long long cycle, int id, const svBitVecVal *data, int resp
   int is_last = b->beats == b->len;
   if (last != is_last)
     tc_fail(m, "rlast %d on beat %d of a %d-beat read at 0x%05x", last, b->beats, b->len + 1, b->addr);
-  int want = b->resp;
+  int want = beat_resp(b, a);
   if (b->amb) {
     if (b->beats == 0) b->worst_seen = resp;
     if ((resp != RESP_OKAY && resp != RESP_SLVERR) || resp != b->worst_seen)
@@ -1269,6 +1289,9 @@ int bnq_tc_r(void *h, long long cycle, int id, const svBitVecVal *data, int resp
     tc_fail(m, "rresp %d on beat %d of the read at 0x%05x (len %d size %d burst %d), expected %d", resp, b->beats,
             b->addr, b->len + 1, b->size, b->burst, want);
   }
+
+  /* a beat past the registers keeps its cycle in the schedule of the burst */
+  if (want == RESP_DECERR && b->outside) read_sample(m, b);
   if (want == RESP_OKAY && b->region < REGION_REGS) {
     int lane = (a & 0xFFF8);
     for (int j = 0; j < 8; j++) {
@@ -1286,18 +1309,8 @@ int bnq_tc_r(void *h, long long cycle, int id, const svBitVecVal *data, int resp
     }
   } else if (want == RESP_OKAY) {
     int off = a & 0xFFF8;
-
-    /* An idle read channel with rready high since the AR handshake reads beat 0 in cycle accept + 2 and
-       each later beat in the next cycle, but a beat waits a cycle for a write beat that reaches the
-       registers then. A write beat whose reach is not exact leaves the rest of the burst untimed. */
     long long lo = b->accept, hi = cycle;
-    if (b->timed && m->rready_low < b->accept) {
-      long long s = b->beats == 0 ? b->accept + READ_ISSUE : b->sample + 1;
-      int hit;
-      while ((hit = reg_beat_at(m, s)) > 0) s++;
-      if (hit < 0) b->timed = 0;
-      b->sample = s;
-    }
+    read_sample(m, b);
     if (b->timed && m->rready_low < b->accept) {
       lo = hi = b->sample;
       if (hi > cycle)
