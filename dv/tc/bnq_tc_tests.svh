@@ -1608,6 +1608,101 @@ task automatic test_axi_partial();
   finish_test(0);
 endtask
 
+// AXI: BURSTS WHOSE FIRST ADDRESS IS UNMAPPED
+// A burst with one of the SLVERR cases gets DECERR on every beat instead and
+// changes nothing. A legal WRAP burst that starts past TC_SLICE is decoded
+// beat by beat like any other, so the beats that wrap into the registers take
+// effect with OKAY. The data never sets RUN, so no run starts even where a
+// beat wrongly reaches TC_CTRL.
+task automatic decerr_write(input int addr, input int len, input int size, input int burst);
+  bit [63:0] data[$];
+  int prev_b = blocking_b;
+  longint start = cycle;
+  int bresp;
+  string what = $sformatf("write of %0d beats of size %0d, burst %0d at 0x%h", len + 1, size, burst, addr);
+  for (int k = 0; k <= len; k++) data.push_back({$urandom, $urandom} & ~64'(1 << BNQ_TC_CTRL_RUN));
+  queue_write_data(BlockingId, addr, len, size, burst, data);
+  while (blocking_b == prev_b) begin
+    step();
+    if (cycle - start > AxiTimeout) begin
+      fail($sformatf("%s never answered", what));
+      finish_test(0);
+    end
+  end
+  bresp = blocking_bresp.pop_front();
+  if (bresp != BNQ_AXI_DECERR) fail($sformatf("%s: bresp %0d, expected DECERR", what, bresp));
+  check_regs(what);
+endtask
+
+task automatic decerr_read(input int addr, input int len, input int size, input int burst);
+  longint start = cycle;
+  string what = $sformatf("read of %0d beats of size %0d, burst %0d at 0x%h", len + 1, size, burst, addr);
+  blocking_rdata.delete();
+  blocking_rresp.delete();
+  queue_read(BlockingId, addr, len, size, burst);
+  while (blocking_rdata.size() <= len) begin
+    step();
+    if (cycle - start > AxiTimeout) begin
+      fail($sformatf("%s never finished", what));
+      finish_test(0);
+    end
+  end
+  for (int k = 0; k <= len; k++) begin
+    bit [63:0] data = blocking_rdata.pop_front();
+    int resp = blocking_rresp.pop_front();
+    if (resp != BNQ_AXI_DECERR || data != 0)
+      fail($sformatf("%s: beat %0d has rresp %0d and data 0x%h, expected DECERR and 0", what, k, resp, data));
+  end
+  blocking_rsample.delete();
+endtask
+
+task automatic test_axi_decerr();
+  /*verilator no_inline_task*/
+  int bad_addrs[7] = '{20'h30000, 20'h20028, 20'h30000, 20'h20040, 20'h30FF8, 20'h2FFF8, 20'h20028};
+  int bad_lens[7] = '{2, 4, 3, 1, 3, 1, 7};
+  int bad_sizes[7] = '{3, 3, 4, 5, 3, 3, 3};
+  int bad_bursts[7] = '{BNQ_AXI_WRAP, BNQ_AXI_WRAP, BNQ_AXI_INCR, BNQ_AXI_INCR, BNQ_AXI_INCR, BNQ_AXI_INCR, 3};
+  int wrap_addrs[5] = '{20'h20028, 20'h2003C, 20'h20024, 20'h20030, 20'h20070};
+  int wrap_lens[5] = '{7, 15, 3, 7, 15};
+  int wrap_sizes[5] = '{3, 2, 2, 2, 3};
+  init_memories();
+  check_regs("after reset");
+  for (int i = 0; i < 5; i++) begin
+    int count = partial_beats(wrap_addrs[i], wrap_lens[i], wrap_sizes[i], BNQ_AXI_WRAP);
+    if (reg_mapped(wrap_addrs[i]) || count == 0)
+      fail($sformatf("%s has %0d register beats, the test needs a burst from an unmapped address into them",
+                     burst_name(wrap_addrs[i], wrap_lens[i], wrap_sizes[i], BNQ_AXI_WRAP), count));
+  end
+
+  // once at full rate and once with random gaps
+  for (int round = 0; round < 2; round++) begin
+    if (round == 0) full_rate_axi();
+    else random_axi();
+
+    // SLVERR cases from an unmapped address
+    for (int i = 0; i < 7; i++) begin
+      decerr_write(bad_addrs[i], bad_lens[i], bad_sizes[i], bad_bursts[i]);
+      decerr_read(bad_addrs[i], bad_lens[i], bad_sizes[i], bad_bursts[i]);
+    end
+
+    // legal WRAP bursts from past TC_SLICE into the registers
+    for (int i = 0; i < 5; i++) begin
+      partial_write(wrap_addrs[i], wrap_lens[i], wrap_sizes[i], BNQ_AXI_WRAP);
+      partial_read(wrap_addrs[i], wrap_lens[i], wrap_sizes[i], BNQ_AXI_WRAP);
+    end
+  end
+  axi_wait_idle();
+
+  // no beat reached a memory
+  full_rate_axi();
+  read_words(MemPlay, 0, AxiSpan / 32);
+  read_words(MemCapt, 0, AxiSpan / 32);
+  $display("responses: B %0d/%0d/%0d/%0d R %0d/%0d/%0d/%0d", b_resp_count[0], b_resp_count[1],
+           b_resp_count[2], b_resp_count[3], r_resp_count[0], r_resp_count[1], r_resp_count[2],
+           r_resp_count[3]);
+  finish_test(0);
+endtask
+
 task automatic run_test();
   case (test_name)
     "axi_bursts": test_axi_bursts();
@@ -1640,6 +1735,7 @@ task automatic run_test();
     "axi_wrap": test_axi_wrap();
     "axi_strobes": test_axi_strobes();
     "axi_partial": test_axi_partial();
+    "axi_decerr": test_axi_decerr();
     "cmp_16qam": test_cmp_qam(BNQ_FMT_QAM16, BNQ_RATE_2, 20.0);
     "cmp_64qam": test_cmp_qam(BNQ_FMT_QAM64, BNQ_RATE_4, 26.0);
     default: begin

@@ -13,7 +13,7 @@ $(TC_PROGRAM): $(SIM_SOURCES) $(TC_F) $(wildcard dv/tc/*.sv dv/tc/*.svh dv/tc/*.
 TOP_TESTS += tc_axi_bursts tc_axi_raw tc_axi_errors tc_axi_rate tc_play_m4 tc_play_m2 tc_play_m1 tc_cmp_clean \
 	tc_cmp_rot tc_cmp_loop tc_cmp_slip tc_rst_n tc_rst_dp tc_rst_enable tc_rst_abort tc_rst_abort_m2 \
 	tc_rst_abort_m1 tc_regs tc_regs_timed tc_random_start tc_axi_hold_w tc_axi_wrap tc_axi_strobes \
-	tc_axi_partial tc_pace_m4 tc_pace_m2 tc_pace_m1 tc_commit_keep tc_commit_rate tc_commit_pending \
+	tc_axi_partial tc_axi_decerr tc_pace_m4 tc_pace_m2 tc_pace_m1 tc_commit_keep tc_commit_rate tc_commit_pending \
 	tc_commit_pending_dp tc_cmp_16qam tc_cmp_64qam tc_restart_abort_m1 tc_restart_dp
 
 # AXI SLAVE
@@ -42,6 +42,10 @@ tc_axi_strobes:
 # Register bursts that run past TC_SLICE into the rest of the register region.
 tc_axi_partial:
 	$(call sim_test,$@,$(TC_F),$(TC_C),bnq_tc_tb,108,+TEST=axi_partial $(TC_PLUSARGS),)
+
+# Bursts from an unmapped address: SLVERR cases, and WRAP bursts from past TC_SLICE into the registers.
+tc_axi_decerr:
+	$(call sim_test,$@,$(TC_F),$(TC_C),bnq_tc_tb,109,+TEST=axi_decerr $(TC_PLUSARGS),)
 
 # PLAYBACK AND CAPTURE
 tc_play_m4:
