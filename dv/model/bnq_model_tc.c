@@ -1032,10 +1032,6 @@ static int burst_accept(tc_model *m, long long cycle, int write, int id, int add
   b->worst_seen = 0;
   int region = region_of(addr);
   int unmapped = region == REGION_NONE;
-  int outside = 0;
-  if (size <= 3 && !unmapped)
-    for (int k = 0; k <= len && !outside; k++)
-      if (region_of(bnq_tc_beat_addr(addr, len, size, burst, k)) != region) outside = 1;
   int wrap_bad = burst == 2 && len != 1 && len != 3 && len != 7 && len != 15;
   int cross = 0;
   if (burst == 1 && size <= 3) {
@@ -1043,10 +1039,20 @@ static int burst_accept(tc_model *m, long long cycle, int write, int id, int add
     int lastb = bnq_tc_beat_addr(addr, len, size, burst, len);
     cross = (lastb >> 12) != first;
   }
+  int illegal = size > 3 || wrap_bad || cross || burst == 3;
+
+  /* A legal WRAP from past TC_SLICE is decoded by beat and takes the region it wraps into. */
+  int outside = 0;
+  if (!illegal) {
+    for (int k = 1; k <= len && region == REGION_NONE; k++)
+      region = region_of(bnq_tc_beat_addr(addr, len, size, burst, k));
+    for (int k = 0; k <= len && !outside; k++)
+      if (region_of(bnq_tc_beat_addr(addr, len, size, burst, k)) != region) outside = 1;
+  }
   b->region = region;
-  if (size > 3 || wrap_bad || cross || burst == 3)
-    b->resp = RESP_SLVERR;
-  else if (unmapped)
+  if (illegal)
+    b->resp = unmapped ? RESP_DECERR : RESP_SLVERR;
+  else if (region == REGION_NONE)
     b->resp = RESP_DECERR;
   else {
     int amb = 0;
