@@ -89,7 +89,9 @@ Findings of the first review
      - ``tb_corner_slip_m4``, ``tb_corner_slip_m2`` and ``tb_corner_slip_m1``
        (steps of pi/2 on a beat boundary raise no flag, steps past the
        threshold do), ``cpr_slips`` (flags against the model under strong
-       phase noise)
+       phase noise), ``acc_slip`` (no flag in the 65,536 measured symbols of
+       the ``acc_snr`` channel, with the counters in line with the flagged
+       beats)
    * - Test-chip compare: blind recovery locks each polarization in any
        quadrant and CMA may swap X and Y, so a working engine reports an error
        rate near 1.

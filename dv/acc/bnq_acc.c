@@ -50,6 +50,34 @@ static int test_snr(void) {
   return gap <= SNR_GAP_DB ? 0 : 1;
 }
 
+/* SLIP FLAGS */
+/* The channel of the SNR run. During acquisition the phase estimate of an
+   unconverged equalizer can step past the threshold, so only the measured
+   symbols must be free of flags. In mode 4 a beat is one slot, so the beats
+   with tuser.SLIP are the slots flagged on either polarization. */
+static int test_slip(void) {
+  bnq_chan_cfg cfg;
+  bnq_chan_out chan;
+  uint32_t regs[BNQ_RUN_REGS];
+  bnq_run_stats stats;
+  bnq_run_channel(&cfg, 0, 1, 1);
+  bnq_run_regs(regs, cfg.fmt);
+  if (bnq_chan_generate(&cfg, SYMBOLS, &chan)) return 2;
+  double *fixed = alloc_symbols();
+  if (bnq_run_fixed(regs, &chan, NULL, fixed, &stats)) return 2;
+
+  uint32_t x = stats.cnt_slip[0], y = stats.cnt_slip[1];
+  int quiet = stats.last_slip < STEADY;
+  printf("16QAM, Es/N0 %.0f dB, linewidth x T %.0e, SLIP.THR 0x%04x: %ld beats with a slip flag in %d symbols",
+         cfg.snr_db, cfg.linewidth, regs[8], stats.slip_beats, SYMBOLS);
+  if (stats.slip_beats > 0) printf(", from symbol %ld to %ld", stats.first_slip, stats.last_slip);
+  printf("\nCNT_SLIP_X %u, CNT_SLIP_Y %u\n", x, y);
+  printf("slip flags from symbol %d on: %s, expected none\n", STEADY, quiet ? "none" : "some");
+  int counted = (long)(x > y ? x : y) <= stats.slip_beats && stats.slip_beats <= (long)x + y;
+  if (!counted) printf("the counters do not match the flagged beats\n");
+  return quiet && counted ? 0 : 1;
+}
+
 /* CONVERGENCE */
 /* A steady state below 10 dB means the equalizer never separated the
    polarizations, and no convergence point is given. */
@@ -146,6 +174,8 @@ int main(int argc, char **argv) {
   int result = 2;
   if (argc == 2 && strcmp(argv[1], "snr") == 0)
     result = test_snr();
+  else if (argc == 2 && strcmp(argv[1], "slip") == 0)
+    result = test_slip();
   else if (argc == 2 && strcmp(argv[1], "converge-qpsk") == 0)
     result = test_converge(BNQ_CHAN_QPSK);
   else if (argc == 2 && strcmp(argv[1], "converge-16qam") == 0)
@@ -153,7 +183,7 @@ int main(int argc, char **argv) {
   else if (argc == 4 && strcmp(argv[1], "mlp") == 0)
     result = test_mlp(argv[2], argv[3]);
   else
-    fprintf(stderr, "usage: %s snr | converge-qpsk | converge-16qam | mlp IMAGE FLOAT_WEIGHTS\n", argv[0]);
+    fprintf(stderr, "usage: %s snr | slip | converge-qpsk | converge-16qam | mlp IMAGE FLOAT_WEIGHTS\n", argv[0]);
   if (result == 2) printf("could not run\n");
   printf(result == 0 ? "TARGET MET\nTEST PASSED\n" : "TARGET MISSED\n");
   return result;

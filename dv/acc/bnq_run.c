@@ -107,6 +107,10 @@ static void collect(void *model, double *out, long nsym, long *next, bnq_run_sta
       if (m >= nsym) break;
       for (int c = 0; c < 4; c++) out[4 * m + c] = sign10(bits(data, 40 * i + 10 * c, 10));
     }
+    if (user & 4) {
+      if (stats->slip_beats++ == 0) stats->first_slip = *next;
+      stats->last_slip = *next;
+    }
     *next += 4;
     stats->beats++;
     if (user & 8) stats->nocorr_beats++;
@@ -119,6 +123,7 @@ int bnq_run_fixed(const uint32_t regs[BNQ_RUN_REGS], const bnq_chan_out *chan, c
   void *model = bnq_model_new();
   long long cycle = 0;
   memset(stats, 0, sizeof(*stats));
+  stats->first_slip = stats->last_slip = -1;
   bnq_model_rst(model, cycle);
   cycle += 8;
 
@@ -160,6 +165,8 @@ int bnq_run_fixed(const uint32_t regs[BNQ_RUN_REGS], const bnq_chan_out *chan, c
   int err = 0;
   uint32_t status = 0;
   bnq_model_apb_read(model, cycle + 256, BNQ_REG_ERR, (int *)&status);
+  bnq_model_apb_read(model, cycle + 256, BNQ_REG_CNT_SLIP_X, (int *)&stats->cnt_slip[0]);
+  bnq_model_apb_read(model, cycle + 256, BNQ_REG_CNT_SLIP_Y, (int *)&stats->cnt_slip[1]);
   if (status & (BNQ_ERR_CMT_RANGE | BNQ_ERR_CMT_BUDGET | BNQ_ERR_CMT_BUSY | BNQ_ERR_OVERRUN | BNQ_ERR_LATE)) {
     fprintf(stderr, "model ERR register 0x%x\n", status);
     err = -1;

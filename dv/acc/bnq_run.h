@@ -20,6 +20,10 @@ typedef struct {
   long beats;
   long nocorr_beats;
   long sat_beats;
+  long slip_beats;       /* output beats with tuser.SLIP */
+  long first_slip;       /* first symbol of the first and the last of them, -1 for none */
+  long last_slip;
+  uint32_t cnt_slip[2];  /* CNT_SLIP_X and CNT_SLIP_Y after the run */
   int apb_errors;
 } bnq_run_stats;
 

@@ -1,7 +1,7 @@
 # ACCURACY AND NETWORK TRAINING
 # These runs measure the performance targets as part of make test.
 # Each prints its figures with the target and exits 1 when the target is missed.
-ACC_TARGETS := acc_snr acc_converge_qpsk acc_converge_16qam acc_mlp acc_monitor
+ACC_TARGETS := acc_snr acc_slip acc_converge_qpsk acc_converge_16qam acc_mlp acc_monitor
 TOP_TESTS += $(ACC_TARGETS)
 ACC_DIR = $(BUILD)/acc
 ACC_CC := cc -O2 -std=c11 -Wall
@@ -47,6 +47,10 @@ endef
 
 acc_snr: $(ACC_DIR)/bnq_acc
 	$(call acc_run,$@,snr)
+
+# Slip flags over the channel of acc_snr.
+acc_slip: $(ACC_DIR)/bnq_acc
+	$(call acc_run,$@,slip)
 
 acc_converge_qpsk: $(ACC_DIR)/bnq_acc
 	$(call acc_run,$@,converge-qpsk)
