@@ -199,8 +199,9 @@ The medium cases changed rules, and the low ones changed wording only.
        ports during a run, and ``s_axis_tready`` checked low during every
        test-chip run), ``tc_regs_timed`` (the start cycle), ``tcunit_seed1``
        (a change of ``mode_rate`` in the cycle after the start aborts the
-       waiting run); a beat that lands a rate change in the start cycle at
-       the test-chip top is not driven by a test
+       waiting run), ``tc_start_landing`` (a stream-port beat in the start
+       cycle that lands a rate change, for three rate changes, and the
+       cycles of the abort that follows)
    * - A commit pending at a test-chip start need not land on the first played
        beat (a reload in flight after a datapath reset, or a segment under 16
        beats).

@@ -1494,6 +1494,7 @@ task automatic run_test();
     "axi_strobes": test_axi_strobes();
     "cmp_16qam": test_cmp_qam(BNQ_FMT_QAM16, BNQ_RATE_2, 20.0);
     "cmp_64qam": test_cmp_qam(BNQ_FMT_QAM64, BNQ_RATE_4, 26.0);
+    "start_landing": test_start_landing();
     default: begin
       fail({"unknown test ", test_name});
       finish_test(0);
@@ -1657,4 +1658,117 @@ task automatic test_cmp_qam(input int fmt, input int rate, input real snr_db);
   apb_read(BNQ_REG_ERR, -1, value);
   apb_read(BNQ_REG_STATUS, -1, value);
   finish_test(3 * CmpQamLoops * CmpQamLen);
+endtask
+
+// BEAT IN THE START CYCLE THAT LANDS A RATE CHANGE
+// A beat on the stream ports in the cycle of the start starts a stream with
+// frame start, so it lands the pending commit of another rate. mode_rate
+// changes in the next cycle, the cause, the run aborts one cycle later while
+// it waits for its first memory read, and RUNNING falls with ABORTED and
+// RATE_CHANGE 8 cycles after the abort. No beat is played.
+localparam int StartLen = 64;
+localparam int TcRunTail = 8;  // abort or end of a run to the fall of RUNNING
+
+// STATUS bits that the model knows in every cycle, also while beats are in flight
+localparam int LandingStatusBits = (1 << BNQ_STATUS_PENDING) | (1 << BNQ_STATUS_EPOCH) |
+    (1 << BNQ_STATUS_DP_RESET);
+
+task automatic start_with_landing(input int old_rate, input int new_rate);
+  bit [255:0] beat;
+  longint w_cycle = -1;
+  longint taken = -1;
+  longint first;
+  longint last;
+  int rate_at_start = -1;
+  int rate_after = -1;
+  int beats_before;
+  int beats_after;
+  int status_before;
+  int value;
+  axi_wait_idle();
+  full_rate_axi();
+  reg_write(BNQ_TC_REG_LEN, StartLen);
+  reg_write(BNQ_TC_REG_SKIP, 0);
+  reg_write(BNQ_TC_REG_SLICE, SliceQpsk);
+  apb_read(BNQ_REG_CNT_BEATS_IN, -1, beats_before);
+  apb_read(BNQ_REG_STATUS, LandingStatusBits, status_before);
+  if (!status_before[BNQ_STATUS_PENDING]) fail("no commit pending before the start");
+  bnq_tc_src_beat(capture, 0, beat);
+
+  // the beat is presented in the cycle after the W handshake of the start
+  fork
+    reg_write(BNQ_TC_REG_CTRL, ctrl_value(1'b1, 1'b1, 1'b0, 2));
+    begin
+      do @(negedge clk); while (!(s_axi_wvalid === 1'b1 && s_axi_wready === 1'b1));
+      w_cycle = cycle;
+      step();
+      s_axis_tvalid = 1'b1;
+      s_axis_tdata  = beat;
+      s_axis_tuser  = 1'b1;
+      s_axis_tlast  = 1'b0;
+      @(negedge clk);
+      if (s_axis_tready === 1'b1) taken = cycle;
+      rate_at_start = int'(mode_rate);
+      step();
+      s_axis_tvalid = 1'b0;
+      s_axis_tuser  = 1'b0;
+      @(negedge clk);
+      rate_after = int'(mode_rate);
+    end
+  join
+  $display("start in cycle %0d, stream-port beat taken in cycle %0d, mode_rate %0d then %0d", w_cycle + 1, taken,
+           rate_at_start, rate_after);
+  if (taken < 0 || taken != w_cycle + 1)
+    fail($sformatf("the stream-port beat was taken in cycle %0d, the start is in cycle %0d", taken, w_cycle + 1));
+  if (bnq_tc_run_rate(model) != old_rate)
+    fail($sformatf("the model paces the run by mode %0d, the test set up %0d", bnq_tc_run_rate(model), old_rate));
+  if (rate_at_start != old_rate || rate_after != new_rate)
+    fail($sformatf("mode_rate %0d in the start cycle and %0d after it, expected %0d and %0d", rate_at_start,
+                   rate_after, old_rate, new_rate));
+
+  // cause in the cycle after the start, abort one cycle later
+  bnq_tc_fall(model, first, last);
+  if (first != w_cycle + 2 + 1 + TcRunTail || last != first)
+    fail($sformatf("the model ends the run in cycles %0d to %0d, the test expects %0d", first, last,
+                   w_cycle + 2 + 1 + TcRunTail));
+  timed_fall(w_cycle + 2 + 1 + TcRunTail, 1'b1, 1'b1);
+  repeat (20) step();
+  if (bnq_tc_played(model) != 0 || bnq_tc_first_beat(model) >= 0)
+    fail($sformatf("the model played %0d beats", bnq_tc_played(model)));
+  apb_read(BNQ_REG_CNT_BEATS_IN, -1, beats_after);
+  if (beats_after != beats_before + 1)
+    fail($sformatf("CNT_BEATS_IN went from %0d to %0d, the stream-port beat alone should enter", beats_before,
+                   beats_after));
+  apb_read(BNQ_REG_STATUS, LandingStatusBits, value);
+  if (value[BNQ_STATUS_PENDING] || value[BNQ_STATUS_EPOCH] == status_before[BNQ_STATUS_EPOCH])
+    fail($sformatf("engine STATUS 0x%h, the stream-port beat did not land the commit", value));
+  read_all_regs();
+  expect_model(BNQ_TC_REG_CAPT, 0, "TC_CAPT");
+  expect_mode_rate(new_rate, "after the landing");
+
+  // the stream that the beat opened is discarded
+  engine_dp_reset();
+endtask
+
+task automatic test_start_landing();
+  /*verilator no_inline_task*/
+  int rates[4] = '{BNQ_RATE_4, BNQ_RATE_1, BNQ_RATE_2, BNQ_RATE_4};
+  full_rate_axi();
+  load_capture(StartLen, 20.0, -1, 0.0, 0.0);
+  engine_setup(rates[0], CprDefault, 16'h1C00);
+  for (int i = 0; i < 3; i++) begin
+    wait_engine_idle();
+    commit_mode(rates[i+1], 2);
+    start_with_landing(rates[i], rates[i+1]);
+  end
+
+  // a whole run at the last rate
+  wait_engine_idle();
+  start_run(StartLen, 2, rates[3], 1'b1, 1'b0, 0, SliceQpsk);
+  wait_run(2 * StartLen * rate_gap(rates[3]) + 2000);
+  read_all_regs();
+  expect_model(BNQ_TC_REG_CAPT, 2 * StartLen, "TC_CAPT");
+  full_rate_axi();
+  read_words(MemCapt, 0, 2 * StartLen);
+  finish_test(2 * StartLen);
 endtask

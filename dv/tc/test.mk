@@ -14,7 +14,7 @@ TOP_TESTS += tc_axi_bursts tc_axi_raw tc_axi_errors tc_axi_rate tc_play_m4 tc_pl
 	tc_cmp_rot tc_cmp_loop tc_cmp_slip tc_rst_n tc_rst_dp tc_rst_enable tc_rst_abort tc_rst_abort_m2 \
 	tc_rst_abort_m1 tc_regs tc_regs_timed tc_random_start tc_axi_hold_w tc_axi_wrap tc_axi_strobes \
 	tc_pace_m4 tc_pace_m2 tc_pace_m1 tc_commit_keep tc_commit_rate tc_commit_pending tc_commit_pending_dp \
-	tc_cmp_16qam tc_cmp_64qam tc_restart_abort_m1 tc_restart_dp
+	tc_cmp_16qam tc_cmp_64qam tc_restart_abort_m1 tc_restart_dp tc_start_landing
 
 # AXI SLAVE
 tc_axi_bursts:
@@ -73,6 +73,10 @@ tc_commit_pending:
 # The same with a datapath reset after the abort in place of beats on the stream ports.
 tc_commit_pending_dp:
 	$(call sim_test,$@,$(TC_F),$(TC_C),bnq_tc_tb,164,+TEST=commit_pending +DP_RESET_AFTER_ABORT $(TC_PLUSARGS),)
+
+# A beat on the stream ports in the start cycle that lands a rate change.
+tc_start_landing:
+	$(call sim_test,$@,$(TC_F),$(TC_C),bnq_tc_tb,165,+TEST=start_landing $(TC_PLUSARGS),)
 
 # COMPARE
 tc_cmp_clean:
