@@ -211,8 +211,11 @@ The medium cases changed rules, and the low ones changed wording only.
        measured run.
      - ``tc_commit_pending`` (a pending commit of another rate and of the
        same rate), ``tc_commit_pending_dp`` (the same with a datapath reset
-       after the abort); a landing held past the first played beat is not
-       driven by a test
+       after the abort), ``tc_commit_held_short`` (held by an open stream of
+       5 beats until the first beat of pass 2) and ``tc_commit_held_reload``
+       (held by the reload after a datapath reset until the first pass start
+       after ``BUSY`` falls), each with a commit of the same rate and one of
+       another rate
    * - A played beat that lands a rate change in the cycle of a ``DP_RESET``
        write is dropped by the reset, while the landing rule asked for a beat
        that is not dropped. ``CNT_OVERRUN`` did not say which drops it counts.

@@ -1495,6 +1495,8 @@ task automatic run_test();
     "cmp_16qam": test_cmp_qam(BNQ_FMT_QAM16, BNQ_RATE_2, 20.0);
     "cmp_64qam": test_cmp_qam(BNQ_FMT_QAM64, BNQ_RATE_4, 26.0);
     "start_landing": test_start_landing();
+    "commit_held_short": test_commit_held(0);
+    "commit_held_reload": test_commit_held(1);
     default: begin
       fail({"unknown test ", test_name});
       finish_test(0);
@@ -1570,9 +1572,7 @@ task automatic engine_setup_qam(input int rate, input int fmt);
   repeat (200) step();
 endtask
 
-// A datapath reset before every run, so that each run starts from the same
-// engine state and gives the same output beats.
-task automatic engine_dp_reset();
+task automatic engine_dp_pulse();
   int value;
   int polls = 0;
   apb_write(BNQ_REG_CTRL, (1 << BNQ_CTRL_ENABLE) | (1 << BNQ_CTRL_DP_RESET));
@@ -1584,6 +1584,12 @@ task automatic engine_dp_reset();
     polls++;
   end while (value[BNQ_STATUS_DP_RESET] && polls < 40);
   if (value[BNQ_STATUS_DP_RESET]) fail("STATUS.DP_RESET never fell");
+endtask
+
+// A datapath reset before every run, so that each run starts from the same
+// engine state and gives the same output beats.
+task automatic engine_dp_reset();
+  engine_dp_pulse();
   wait_engine_idle();
 endtask
 
@@ -1771,4 +1777,165 @@ task automatic test_start_landing();
   full_rate_axi();
   read_words(MemCapt, 0, 2 * StartLen);
   finish_test(2 * StartLen);
+endtask
+
+// PENDING COMMIT HELD PAST THE FIRST PLAYED BEAT
+// Kind 0: five beats on the stream ports open a stream without tlast, so the
+// first played beat neither starts a stream nor follows 16 beats of its
+// segment, and the commit lands on the first beat of pass 2. Kind 1: the MLP
+// is enabled and a datapath reset comes after the commit, so the first played
+// beat starts a stream but also the reload of the active bank. BUSY falls in
+// the cycle after the beat of the last slot of the K window has left, and the
+// commit lands on the first pass start after that. In each kind the first
+// commit keeps the rate and the run goes on, and the second changes it and
+// aborts the run.
+localparam int HeldOpenBeats = 5;
+localparam int HeldShortLen = 32;
+localparam int HeldReloadLen = 100;
+localparam int MlpReloadSlots = 128;  // K
+localparam int HeldLoops = 5;
+
+// An MLP of 128 MACs with small weights in bank 0.
+task automatic load_bank0();
+  apb_write(BNQ_REG_SHAPE0, 3 | (1 << 4) | (8 << 8) | (4 << 16) | (4 << 24));
+  apb_write(BNQ_REG_SHAPE1, 5 | (5 << 5) | (5 << 10) | (6 << 15) | (2 << 24));
+  for (int i = 0; i < 512; i++) begin
+    int data;
+    if (i / 8 >= BNQ_BIAS_BASE) data = $urandom_range(0, 127) - 64;
+    else for (int b = 0; b < 4; b++) data[8*b+:8] = 8'($urandom_range(0, 15) - 8);
+    apb_write(BNQ_REG_BANK0 + 4 * i, data);
+  end
+endtask
+
+// Beats on the stream ports at the pace of the rate, frame start on the first, no tlast.
+task automatic open_stream(input int beats, input int gap);
+  for (int b = 0; b < beats; b++) begin
+    bit [255:0] w;
+    if (b > 0 && gap > 1) begin
+      s_axis_tvalid = 1'b0;
+      repeat (gap - 1) step();
+    end
+    bnq_tc_src_beat(capture, b, w);
+    s_axis_tvalid = 1'b1;
+    s_axis_tdata  = w;
+    s_axis_tuser  = b == 0;
+    s_axis_tlast  = 1'b0;
+    do @(negedge clk); while (!(rst_n === 1'b1 && s_axis_tready === 1'b1));
+    step();
+  end
+  s_axis_tvalid = 1'b0;
+  s_axis_tuser  = 1'b0;
+endtask
+
+task automatic expect_pending(input bit want, input string when);
+  int value;
+  apb_read(BNQ_REG_STATUS, LandingStatusBits, value);
+  if (value[BNQ_STATUS_PENDING] != want)
+    fail($sformatf("engine STATUS 0x%h %s, the commit should be %s", value, when, want ? "pending" : "landed"));
+endtask
+
+task automatic held_round(input int kind, input int rate, input int new_rate, input int shift);
+  int len = kind == 0 ? HeldShortLen : HeldReloadLen;
+  int gap = rate_gap(rate);
+  int total = len * HeldLoops;
+  int landing;
+  int taken;
+  int status_before;
+  int value;
+  longint t0;
+  longint first;
+  longint last;
+  longint fall;
+  string held_name = kind == 0 ? "open stream of 5 beats" : "datapath reset with the MLP on";
+
+  // the played beat that the landing rules allow
+  if (kind == 0) begin
+    landing = len;
+  end else begin
+    int busy_fall = ((MlpReloadSlots >> rate) - 1) * gap + BNQ_LATENCY + 1;
+    landing = (busy_fall / (len * gap) + 1) * len;
+    if (landing * gap - busy_fall < 2 || (landing - len) * gap >= busy_fall - 1)
+      fail($sformatf("pass start %0d is too close to the fall of BUSY %0d cycles after the first beat", landing,
+                     busy_fall));
+  end
+  if (landing >= total) fail($sformatf("the landing beat %0d lies past the run", landing));
+
+  if (kind == 0) begin
+    open_stream(HeldOpenBeats, gap);
+    repeat (50) step();
+  end
+  commit_mode(new_rate, shift | (kind << 8));
+  if (kind == 1) engine_dp_pulse();
+  apb_read(BNQ_REG_STATUS, LandingStatusBits, status_before);
+  if (!status_before[BNQ_STATUS_PENDING]) fail("no commit pending before the start");
+  $display("%s, commit of rate code %0d pending at rate code %0d, landing expected on played beat %0d", held_name,
+           new_rate, rate, landing);
+
+  start_run(len, HeldLoops, rate, 1'b1, 1'b0, 0, SliceQpsk);
+  wait_beat(4, gap);
+  t0 = bnq_tc_first_beat(model);
+  expect_pending(1'b1, "after the first played beat");
+  wait_beat(landing - 16, gap);
+  expect_pending(1'b1, $sformatf("before played beat %0d", landing));
+  if (new_rate == rate) begin
+    wait_beat(landing + 16, gap);
+    apb_read(BNQ_REG_STATUS, LandingStatusBits, value);
+    if (value[BNQ_STATUS_PENDING] || value[BNQ_STATUS_EPOCH] == status_before[BNQ_STATUS_EPOCH])
+      fail($sformatf("engine STATUS 0x%h after played beat %0d, the commit did not land", value, landing));
+    wait_run(total * gap + 2000);
+    read_all_regs();
+    expect_model(BNQ_TC_REG_CAPT, total, "TC_CAPT");
+    full_rate_axi();
+    read_words(MemCapt, 0, total);
+    random_axi();
+    return;
+  end
+
+  // another rate: mode_rate changes after the landing beat, the cause, and the
+  // abort follows; the outputs that leave by the cause are taken
+  fall = t0 + landing * gap + 2 + TcRunTail;
+  taken = landing * gap + 1 >= BNQ_LATENCY ? taken_to_landing(landing, gap) : 0;
+  while (cycle <= t0 + landing * gap + 1) step();
+  expect_mode_rate(new_rate, "in the cycle after the landing beat");
+  bnq_tc_fall(model, first, last);
+  if (first != fall || last != fall)
+    fail($sformatf("the model ends the run in cycles %0d to %0d, the test expects %0d", first, last, fall));
+  allow_late = 1'b1;
+  timed_fall(fall, 1'b1, 1'b1);
+  if (bnq_tc_played(model) != played_to_landing(landing, gap))
+    fail($sformatf("the model played %0d beats, the test expects %0d", bnq_tc_played(model),
+                   played_to_landing(landing, gap)));
+  apb_read(BNQ_REG_STATUS, LandingStatusBits, value);
+  if (value[BNQ_STATUS_PENDING] || value[BNQ_STATUS_EPOCH] == status_before[BNQ_STATUS_EPOCH])
+    fail($sformatf("engine STATUS 0x%h after the abort, the commit did not land", value));
+  read_all_regs();
+  expect_model(BNQ_TC_REG_CAPT, taken, "TC_CAPT");
+  full_rate_axi();
+  read_words(MemCapt, 0, taken + 8);
+  random_axi();
+  engine_dp_pulse();
+  allow_late = 1'b0;
+endtask
+
+task automatic test_commit_held(input int kind);
+  /*verilator no_inline_task*/
+  int rate = kind == 0 ? BNQ_RATE_2 : BNQ_RATE_4;
+  int new_rate = kind == 0 ? BNQ_RATE_1 : BNQ_RATE_2;
+  int len = kind == 0 ? HeldShortLen : HeldReloadLen;
+  full_rate_axi();
+  load_capture(len, 20.0, -1, 0.0, 0.0);
+  random_axi();
+  if (kind == 1) begin
+    load_bank0();
+    apb_write(BNQ_REG_OUTP, 2 | (1 << 8));
+  end
+  engine_setup(rate, CprDefault, 16'h1C00);
+
+  // the K window of the first load
+  if (kind == 1) stream_beats(MlpReloadSlots + 16, rate_gap(rate));
+  wait_engine_idle();
+  held_round(kind, rate, rate, 1 + kind);
+  wait_engine_idle();
+  held_round(kind, rate, new_rate, 2);
+  finish_test(len * HeldLoops);
 endtask

@@ -14,7 +14,8 @@ TOP_TESTS += tc_axi_bursts tc_axi_raw tc_axi_errors tc_axi_rate tc_play_m4 tc_pl
 	tc_cmp_rot tc_cmp_loop tc_cmp_slip tc_rst_n tc_rst_dp tc_rst_enable tc_rst_abort tc_rst_abort_m2 \
 	tc_rst_abort_m1 tc_regs tc_regs_timed tc_random_start tc_axi_hold_w tc_axi_wrap tc_axi_strobes \
 	tc_pace_m4 tc_pace_m2 tc_pace_m1 tc_commit_keep tc_commit_rate tc_commit_pending tc_commit_pending_dp \
-	tc_cmp_16qam tc_cmp_64qam tc_restart_abort_m1 tc_restart_dp tc_start_landing
+	tc_cmp_16qam tc_cmp_64qam tc_restart_abort_m1 tc_restart_dp tc_start_landing tc_commit_held_short \
+	tc_commit_held_reload
 
 # AXI SLAVE
 tc_axi_bursts:
@@ -77,6 +78,14 @@ tc_commit_pending_dp:
 # A beat on the stream ports in the start cycle that lands a rate change.
 tc_start_landing:
 	$(call sim_test,$@,$(TC_F),$(TC_C),bnq_tc_tb,165,+TEST=start_landing $(TC_PLUSARGS),)
+
+# A commit pending at the start that the first played beat cannot land: after
+# an open stream of 5 beats, and during the reload that follows a datapath reset.
+tc_commit_held_short:
+	$(call sim_test,$@,$(TC_F),$(TC_C),bnq_tc_tb,166,+TEST=commit_held_short $(TC_PLUSARGS),)
+
+tc_commit_held_reload:
+	$(call sim_test,$@,$(TC_F),$(TC_C),bnq_tc_tb,167,+TEST=commit_held_reload $(TC_PLUSARGS),)
 
 # COMPARE
 tc_cmp_clean:
