@@ -236,8 +236,12 @@ The medium cases changed rules, and the low ones changed wording only.
        ``REFUSED``.
      - ``tc_rst_abort`` and ``tc_commit_rate`` (exact ``ABORTED`` cycles),
        ``tcunit_seed1`` (a rate change after the cycle of an abort sets no
-       ``RATE_CHANGE``), ``tc_regs`` (a start written during a run); a cause
-       in the 8 cycles after the last output beat is not driven by a test
+       ``RATE_CHANGE``), ``tc_regs`` (a start written during a run),
+       ``tc_tail_abort`` (a write with RUN clear and a datapath reset whose
+       cause is in each cycle from the one in which the last output beat is
+       due to the last one before ``RUNNING`` falls), ``tc_tail_edge`` (the
+       same with the cause in the cycle of the fall, which sets ``DONE``;
+       known-fail, see Known issues)
    * - A frame start that replaces the beat that landed a rate change could
        move the change of ``mode_rate``.
      - low

@@ -1497,6 +1497,8 @@ task automatic run_test();
     "start_landing": test_start_landing();
     "commit_held_short": test_commit_held(0);
     "commit_held_reload": test_commit_held(1);
+    "tail_abort": test_tail_abort(0, TcRunTail - 1);
+    "tail_edge": test_tail_abort(TcRunTail, TcRunTail);
     default: begin
       fail({"unknown test ", test_name});
       finish_test(0);
@@ -1938,4 +1940,149 @@ task automatic test_commit_held(input int kind);
   wait_engine_idle();
   held_round(kind, rate, new_rate, 2);
   finish_test(len * HeldLoops);
+endtask
+
+// CYCLE-EXACT WRITES
+// Cycles from the start of an APB write with no idle cycles to its pready
+// cycle, and from queueing a register write on an idle AXI bus at full rate to
+// its W handshake.
+int apb_write_lead = -1;
+int axi_write_lead = -1;
+
+task automatic measure_write_leads();
+  int idle_max = apb_idle_max;
+  int prev_b = blocking_b;
+  bit [63:0] d[$];
+  longint start;
+  apb_idle_max = 0;
+  start = cycle;
+  apb_write(BNQ_REG_IRQ_EN, 0);
+  apb_write_lead = int'(apb_cycle - start);
+  apb_idle_max = idle_max;
+
+  full_rate_axi();
+  axi_wait_idle();
+  start = cycle;
+  d.push_back({32'($urandom), 32'(SliceQpsk)});
+  queue_write_data(BlockingId, RegBase + BNQ_TC_REG_SLICE, 0, 2, BNQ_AXI_INCR, d);
+  while (blocking_b == prev_b) step();
+  void'(blocking_bresp.pop_front());
+  axi_write_lead = int'(last_w_cycle - start);
+  $display("APB write completes %0d cycles after it starts, an AXI write has W %0d cycles after it is queued",
+           apb_write_lead, axi_write_lead);
+endtask
+
+// An engine CTRL write whose pready cycle is target.
+task automatic eng_ctrl_write_at(input longint target, input int data);
+  int idle_max = apb_idle_max;
+  if (cycle + apb_write_lead > target) fail($sformatf("CTRL write aimed at cycle %0d too late", target));
+  while (cycle + apb_write_lead < target) step();
+  apb_idle_max = 0;
+  apb_write(BNQ_REG_CTRL, data);
+  apb_idle_max = idle_max;
+  if (apb_cycle != target) fail($sformatf("CTRL write completed in cycle %0d, aimed at %0d", apb_cycle, target));
+endtask
+
+// A TC_CTRL write whose W handshake is in w_target, on an idle bus at full rate.
+task automatic tc_ctrl_write_at(input longint w_target, input int value);
+  bit [63:0] d[$];
+  int prev_b = blocking_b;
+  longint start = cycle;
+  if (cycle + axi_write_lead > w_target) fail($sformatf("TC_CTRL write aimed at cycle %0d too late", w_target));
+  while (cycle + axi_write_lead < w_target) step();
+  d.push_back({32'($urandom), 32'(value)});
+  queue_write_data(BlockingId, RegBase + BNQ_TC_REG_CTRL, 0, 2, BNQ_AXI_INCR, d);
+  while (blocking_b == prev_b) begin
+    step();
+    if (cycle - start > AxiTimeout) begin
+      fail("TC_CTRL write never answered");
+      finish_test(0);
+    end
+  end
+  void'(blocking_bresp.pop_front());
+  if (last_w_cycle != w_target)
+    fail($sformatf("TC_CTRL write with W in cycle %0d, aimed at %0d", last_w_cycle, w_target));
+endtask
+
+// ABORT CAUSE IN THE TAIL OF A RUN
+// The last output beat of a 16-beat run is due in cycle due, and RUNNING falls
+// with DONE in due + 8. A write with RUN clear or a datapath reset whose cause
+// is in due + k for k from 0 to 7 aborts the run, and RUNNING falls with ABORTED
+// alone 9 cycles after the cause. A cause in due + 8 finds RUNNING low and
+// changes nothing. The write reaches the registers in the cycle after its W
+// handshake, and a datapath reset drops s_axis_tready in the cycle after its
+// write.
+localparam int TailLen = 16;
+
+task automatic tail_abort(input bit dp_reset, input int offset);
+  int gap = rate_gap(BNQ_RATE_4);
+  bit aborted = offset < TcRunTail;
+  longint due;
+  longint cause;
+  longint fall;
+  longint first;
+  longint last;
+  int value;
+  int taken;
+  string cause_name = dp_reset ? "datapath reset" : "TC_CTRL write with RUN clear";
+  string outcome = aborted ? "ABORTED" : "DONE";
+  full_rate_axi();
+  start_run(TailLen, 1, BNQ_RATE_4, 1'b1, 1'b0, 0, SliceQpsk);
+  do step(); while (bnq_tc_first_beat(model) < 0);
+  due = bnq_tc_first_beat(model) + (TailLen - 1) * gap + BNQ_LATENCY;
+  cause = due + offset;
+  fall = aborted ? cause + 1 + TcRunTail : due + TcRunTail;
+
+  // a beat that would leave after the write that sets DP_RESET is lost
+  taken = dp_reset && offset == 0 ? TailLen - 1 : TailLen;
+  $display("%s with its cause in cycle %0d, %0d after the last output beat was due", cause_name, cause, offset);
+  if (dp_reset) begin
+    fork
+      timed_fall(fall, aborted, 1'b0);
+      begin
+        eng_ctrl_write_at(cause - 1, (1 << BNQ_CTRL_ENABLE) | (1 << BNQ_CTRL_DP_RESET));
+        bnq_tc_fall(model, first, last);
+        if (first != fall || last != fall)
+          fail($sformatf("the model ends the run in cycles %0d to %0d, the test expects %0d", first, last, fall));
+      end
+    join
+  end else begin
+    tc_ctrl_write_at(cause - 1, ctrl_value(1'b0, 1'b1, 1'b0, 1));
+    bnq_tc_fall(model, first, last);
+    if (first != fall || last != fall)
+      fail($sformatf("the model ends the run in cycles %0d to %0d, the test expects %0d", first, last, fall));
+
+    // The write reaches the registers in the cycle of the fall, where a read
+    // waits a cycle, so the status is read afterwards.
+    if (aborted) timed_fall(fall, 1'b1, 1'b0);
+    else while (cycle <= fall) step();
+  end
+  repeat (20) step();
+  read_all_regs();
+  value = bnq_tc_reg(model, BNQ_TC_REG_STATUS);
+  if (value[BNQ_TC_STATUS_DONE] != !aborted || value[BNQ_TC_STATUS_ABORTED] != aborted ||
+      value[BNQ_TC_STATUS_RATE_CHANGE])
+    fail($sformatf("the model holds TC_STATUS 0x%h, the test expects %s alone", value, outcome));
+  expect_model(BNQ_TC_REG_CAPT, taken, "TC_CAPT");
+  read_words(MemCapt, 0, TailLen);
+  if (dp_reset) begin
+    apb_write(BNQ_REG_CTRL, 1 << BNQ_CTRL_ENABLE);
+    do begin
+      repeat (20) step();
+      apb_read(BNQ_REG_STATUS, 1 << BNQ_STATUS_DP_RESET, value);
+    end while (value[BNQ_STATUS_DP_RESET]);
+  end
+  wait_engine_idle();
+endtask
+
+// Offsets first to last, each with both causes.
+task automatic test_tail_abort(input int first, input int last);
+  /*verilator no_inline_task*/
+  full_rate_axi();
+  load_capture(TailLen, 20.0, -1, 0.0, 0.0);
+  engine_setup(BNQ_RATE_4, CprDefault, 16'h1C00);
+  measure_write_leads();
+  for (int kind = 0; kind < 2; kind++)
+    for (int offset = first; offset <= last; offset++) tail_abort(kind == 1, offset);
+  finish_test(2 * (last - first + 1) * TailLen - 1);
 endtask

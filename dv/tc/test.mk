@@ -15,7 +15,7 @@ TOP_TESTS += tc_axi_bursts tc_axi_raw tc_axi_errors tc_axi_rate tc_play_m4 tc_pl
 	tc_rst_abort_m1 tc_regs tc_regs_timed tc_random_start tc_axi_hold_w tc_axi_wrap tc_axi_strobes \
 	tc_pace_m4 tc_pace_m2 tc_pace_m1 tc_commit_keep tc_commit_rate tc_commit_pending tc_commit_pending_dp \
 	tc_cmp_16qam tc_cmp_64qam tc_restart_abort_m1 tc_restart_dp tc_start_landing tc_commit_held_short \
-	tc_commit_held_reload
+	tc_commit_held_reload tc_tail_abort tc_tail_edge
 
 # AXI SLAVE
 tc_axi_bursts:
@@ -126,6 +126,14 @@ tc_restart_abort_m1:
 
 tc_restart_dp:
 	$(call sim_test,$@,$(TC_F),$(TC_C),bnq_tc_tb,132,+TEST=rst_dp +TIMED_RESTART $(TC_PLUSARGS),)
+
+# A write with RUN clear and a datapath reset in each cycle of a run's tail,
+# and in the cycle in which RUNNING falls.
+tc_tail_abort:
+	$(call sim_test,$@,$(TC_F),$(TC_C),bnq_tc_tb,137,+TEST=tail_abort $(TC_PLUSARGS),)
+
+tc_tail_edge:
+	$(call sim_test,$@,$(TC_F),$(TC_C),bnq_tc_tb,138,+TEST=tail_edge $(TC_PLUSARGS),)
 
 # REGISTERS, STARTS AND REFUSALS
 tc_regs:
