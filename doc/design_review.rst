@@ -224,8 +224,10 @@ The medium cases changed rules, and the low ones changed wording only.
        requests that meet already gave, and ``CNT_OVERRUN`` counts overruns
        only.
      - ``tb_counter_dp_reset_1`` (``CNT_OVERRUN`` against the model after
-       datapath resets under traffic); a landing in the cycle of the
-       ``DP_RESET`` write is not driven by a test
+       datapath resets under traffic), ``tb_review_dp_landing`` (a frame
+       start that lands a rate change in the cycle of the ``DP_RESET`` write,
+       at a stream start, after 20 beats of its stream and in place of a
+       waiting beat, with ``mode_rate`` and ``CNT_OVERRUN`` checked)
    * - An abort cause in the 8 cycles after a run's last output beat was due
        gave both ``DONE`` and ``ABORTED``. A start written while a run runs
        was not defined.

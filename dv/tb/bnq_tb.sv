@@ -1003,5 +1003,6 @@ module bnq_tb;
   `include "bnq_tb_tests_reset.svh"
   `include "bnq_tb_tests_shape.svh"
   `include "bnq_tb_tests_blocks.svh"
+  `include "bnq_tb_tests_review.svh"
 
 endmodule

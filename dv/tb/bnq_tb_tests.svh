@@ -612,6 +612,7 @@ task automatic run_test();
       if (!found) run_reset_test(found);
       if (!found) run_shape_test(found);
       if (!found) run_blocks_test(found);
+      if (!found) run_review_test(found);
       if (!found) begin
         fail({"unknown test ", test_name});
         finish_test(0);
