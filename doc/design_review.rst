@@ -249,7 +249,9 @@ The medium cases changed rules, and the low ones changed wording only.
      - low
      - The change follows the first landing arrival and is not moved.
      - ``inout_landing`` (a replacing frame start inherits the landing and
-       lands nothing again); the case is not driven at the engine's top
+       lands nothing again), ``tb_review_replace_landing`` (the same at the
+       engine's top in modes 1 and 2, with ``mode_rate`` checked in the
+       cycles around it and the replaced beat counted)
    * - The sentence on ``mode_rate`` after ``rst_n`` contradicted the reset
        rules, the ``MODE.RATE`` coding was not stated, and unlisted test-chip
        register bits were not defined.

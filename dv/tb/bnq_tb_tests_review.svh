@@ -1,4 +1,4 @@
-// LANDINGS THAT MEET A DATAPATH RESET
+// LANDINGS THAT MEET A DATAPATH RESET OR A REPLACING FRAME START
 
 // STATUS bits that the model knows in every cycle, also while beats are in flight
 localparam int ReviewStatusBits = (1 << BNQ_STATUS_PENDING) | (1 << BNQ_STATUS_EPOCH) |
@@ -119,10 +119,61 @@ task automatic test_review_dp_landing();
   finish_test(3 * ReviewTailBeats);
 endtask
 
+// FRAME START THAT REPLACES THE LANDING BEAT
+// Three beats one clock apart fill the buffer of mode 1 or 2: A, then B with
+// frame start, which lands the commit of another rate, then C with frame start,
+// which meets the full buffer and replaces B. C inherits the landing and lands
+// nothing again, mode_rate keeps its change from the cycle after B, and B is
+// counted as an overrun. The next beat comes once A has left the cutter.
+task automatic replace_landing_case(input int new_rate);
+  int old_rate = src_mode;
+  int status_before;
+  int overrun_before;
+  int overrun_after;
+  longint taken[3];
+  lead_in(ReviewLeadBeats, 1'b0);
+  commit_rate(new_rate, status_before);
+  apb_read(BNQ_REG_CNT_OVERRUN, -1, overrun_before);
+  idle(8);
+  rate_watch = cycle + 1;
+  for (int i = 0; i < 3; i++) begin
+    send_beat(i > 0, 1'b0);
+    taken[i] = last_accept;
+  end
+  $display("rate code %0d to %0d: beats taken in cycles %0d, %0d and %0d", old_rate, new_rate, taken[0], taken[1],
+           taken[2]);
+  if (taken[1] != taken[0] + 1 || taken[2] != taken[1] + 1 || taken[1] != rate_watch)
+    fail("the three beats were not taken one clock apart as planned");
+  idle(4);
+  src_mode = new_rate;
+  lead_in(ReviewTailBeats, 1'b1);
+  expect_rates(old_rate, new_rate, "landing frame start replaced by the next");
+  expect_landed(status_before, "after the replacing frame start");
+  apb_read(BNQ_REG_CNT_OVERRUN, -1, overrun_after);
+  if (overrun_after != overrun_before + 1)
+    fail($sformatf("CNT_OVERRUN went from %0d to %0d, expected the replaced beat alone", overrun_before,
+                   overrun_after));
+  wait_not_busy(800);
+endtask
+
+task automatic test_review_replace_landing();
+  /*verilator no_inline_task*/
+  settings_t s = default_settings(BNQ_RATE_1, 7);
+  start_engine(s);
+  allow_late = 1'b1;
+  stream_busy = 1'b1;
+  replace_landing_case(BNQ_RATE_2);
+  replace_landing_case(BNQ_RATE_4);
+  stream_busy = 1'b0;
+  check_quiescent();
+  finish_test(2 * ReviewTailBeats);
+endtask
+
 task automatic run_review_test(output bit found);
   found = 1;
   case (test_name)
     "review_dp_landing": test_review_dp_landing();
+    "review_replace_landing": test_review_replace_landing();
     default: found = 0;
   endcase
 endtask
