@@ -89,7 +89,9 @@ Findings of the first review
      - ``tb_corner_slip_m4``, ``tb_corner_slip_m2`` and ``tb_corner_slip_m1``
        (steps of pi/2 on a beat boundary raise no flag, steps past the
        threshold do), ``cpr_slips`` (flags against the model under strong
-       phase noise)
+       phase noise), ``acc_slip`` (no flag in the 65,536 measured symbols of
+       the ``acc_snr`` channel, with the counters in line with the flagged
+       beats)
    * - Test-chip compare: blind recovery locks each polarization in any
        quadrant and CMA may swap X and Y, so a working engine reports an error
        rate near 1.
@@ -197,8 +199,9 @@ The medium cases changed rules, and the low ones changed wording only.
        ports during a run, and ``s_axis_tready`` checked low during every
        test-chip run), ``tc_regs_timed`` (the start cycle), ``tcunit_seed1``
        (a change of ``mode_rate`` in the cycle after the start aborts the
-       waiting run); a beat that lands a rate change in the start cycle at
-       the test-chip top is not driven by a test
+       waiting run), ``tc_start_landing`` (a stream-port beat in the start
+       cycle that lands a rate change, for three rate changes, and the
+       cycles of the abort that follows)
    * - A commit pending at a test-chip start need not land on the first played
        beat (a reload in flight after a datapath reset, or a segment under 16
        beats).
@@ -208,8 +211,11 @@ The medium cases changed rules, and the low ones changed wording only.
        measured run.
      - ``tc_commit_pending`` (a pending commit of another rate and of the
        same rate), ``tc_commit_pending_dp`` (the same with a datapath reset
-       after the abort); a landing held past the first played beat is not
-       driven by a test
+       after the abort), ``tc_commit_held_short`` (held by an open stream of
+       5 beats until the first beat of pass 2) and ``tc_commit_held_reload``
+       (held by the reload after a datapath reset until the first pass start
+       after ``BUSY`` falls), each with a commit of the same rate and one of
+       another rate
    * - A played beat that lands a rate change in the cycle of a ``DP_RESET``
        write is dropped by the reset, while the landing rule asked for a beat
        that is not dropped. ``CNT_OVERRUN`` did not say which drops it counts.
@@ -218,8 +224,10 @@ The medium cases changed rules, and the low ones changed wording only.
        requests that meet already gave, and ``CNT_OVERRUN`` counts overruns
        only.
      - ``tb_counter_dp_reset_1`` (``CNT_OVERRUN`` against the model after
-       datapath resets under traffic); a landing in the cycle of the
-       ``DP_RESET`` write is not driven by a test
+       datapath resets under traffic), ``tb_review_dp_landing`` (a frame
+       start that lands a rate change in the cycle of the ``DP_RESET`` write,
+       at a stream start, after 20 beats of its stream and in place of a
+       waiting beat, with ``mode_rate`` and ``CNT_OVERRUN`` checked)
    * - An abort cause in the 8 cycles after a run's last output beat was due
        gave both ``DONE`` and ``ABORTED``. A start written while a run runs
        was not defined.
@@ -230,14 +238,20 @@ The medium cases changed rules, and the low ones changed wording only.
        ``REFUSED``.
      - ``tc_rst_abort`` and ``tc_commit_rate`` (exact ``ABORTED`` cycles),
        ``tcunit_seed1`` (a rate change after the cycle of an abort sets no
-       ``RATE_CHANGE``), ``tc_regs`` (a start written during a run); a cause
-       in the 8 cycles after the last output beat is not driven by a test
+       ``RATE_CHANGE``), ``tc_regs`` (a start written during a run),
+       ``tc_tail_abort`` (a write with RUN clear and a datapath reset whose
+       cause is in each cycle from the one in which the last output beat is
+       due to the last one before ``RUNNING`` falls), ``tc_tail_edge`` (the
+       same with the cause in the cycle of the fall, which sets ``DONE``;
+       known-fail, see Known issues)
    * - A frame start that replaces the beat that landed a rate change could
        move the change of ``mode_rate``.
      - low
      - The change follows the first landing arrival and is not moved.
      - ``inout_landing`` (a replacing frame start inherits the landing and
-       lands nothing again); the case is not driven at the engine's top
+       lands nothing again), ``tb_review_replace_landing`` (the same at the
+       engine's top in modes 1 and 2, with ``mode_rate`` checked in the
+       cycles around it and the replaced beat counted)
    * - The sentence on ``mode_rate`` after ``rst_n`` contradicted the reset
        rules, the ``MODE.RATE`` coding was not stated, and unlisted test-chip
        register bits were not defined.

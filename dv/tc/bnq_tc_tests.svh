@@ -1738,6 +1738,11 @@ task automatic run_test();
     "axi_decerr": test_axi_decerr();
     "cmp_16qam": test_cmp_qam(BNQ_FMT_QAM16, BNQ_RATE_2, 20.0);
     "cmp_64qam": test_cmp_qam(BNQ_FMT_QAM64, BNQ_RATE_4, 26.0);
+    "start_landing": test_start_landing();
+    "commit_held_short": test_commit_held(0);
+    "commit_held_reload": test_commit_held(1);
+    "tail_abort": test_tail_abort(0, TcRunTail - 1);
+    "tail_edge": test_tail_abort(TcRunTail, TcRunTail);
     default: begin
       fail({"unknown test ", test_name});
       finish_test(0);
@@ -1813,9 +1818,7 @@ task automatic engine_setup_qam(input int rate, input int fmt);
   repeat (200) step();
 endtask
 
-// A datapath reset before every run, so that each run starts from the same
-// engine state and gives the same output beats.
-task automatic engine_dp_reset();
+task automatic engine_dp_pulse();
   int value;
   int polls = 0;
   apb_write(BNQ_REG_CTRL, (1 << BNQ_CTRL_ENABLE) | (1 << BNQ_CTRL_DP_RESET));
@@ -1827,6 +1830,12 @@ task automatic engine_dp_reset();
     polls++;
   end while (value[BNQ_STATUS_DP_RESET] && polls < 40);
   if (value[BNQ_STATUS_DP_RESET]) fail("STATUS.DP_RESET never fell");
+endtask
+
+// A datapath reset before every run, so that each run starts from the same
+// engine state and gives the same output beats.
+task automatic engine_dp_reset();
+  engine_dp_pulse();
   wait_engine_idle();
 endtask
 
@@ -1901,4 +1910,423 @@ task automatic test_cmp_qam(input int fmt, input int rate, input real snr_db);
   apb_read(BNQ_REG_ERR, -1, value);
   apb_read(BNQ_REG_STATUS, -1, value);
   finish_test(3 * CmpQamLoops * CmpQamLen);
+endtask
+
+// BEAT IN THE START CYCLE THAT LANDS A RATE CHANGE
+// A beat on the stream ports in the cycle of the start starts a stream with
+// frame start, so it lands the pending commit of another rate. mode_rate
+// changes in the next cycle, the cause, the run aborts one cycle later while
+// it waits for its first memory read, and RUNNING falls with ABORTED and
+// RATE_CHANGE 8 cycles after the abort. No beat is played.
+localparam int StartLen = 64;
+localparam int TcRunTail = 8;  // abort or end of a run to the fall of RUNNING
+
+// STATUS bits that the model knows in every cycle, also while beats are in flight
+localparam int LandingStatusBits = (1 << BNQ_STATUS_PENDING) | (1 << BNQ_STATUS_EPOCH) |
+    (1 << BNQ_STATUS_DP_RESET);
+
+task automatic start_with_landing(input int old_rate, input int new_rate);
+  bit [255:0] beat;
+  longint w_cycle = -1;
+  longint taken = -1;
+  longint first;
+  longint last;
+  int rate_at_start = -1;
+  int rate_after = -1;
+  int beats_before;
+  int beats_after;
+  int status_before;
+  int value;
+  axi_wait_idle();
+  full_rate_axi();
+  reg_write(BNQ_TC_REG_LEN, StartLen);
+  reg_write(BNQ_TC_REG_SKIP, 0);
+  reg_write(BNQ_TC_REG_SLICE, SliceQpsk);
+  apb_read(BNQ_REG_CNT_BEATS_IN, -1, beats_before);
+  apb_read(BNQ_REG_STATUS, LandingStatusBits, status_before);
+  if (!status_before[BNQ_STATUS_PENDING]) fail("no commit pending before the start");
+  bnq_tc_src_beat(capture, 0, beat);
+
+  // the beat is presented in the cycle after the W handshake of the start
+  fork
+    reg_write(BNQ_TC_REG_CTRL, ctrl_value(1'b1, 1'b1, 1'b0, 2));
+    begin
+      do @(negedge clk); while (!(s_axi_wvalid === 1'b1 && s_axi_wready === 1'b1));
+      w_cycle = cycle;
+      step();
+      s_axis_tvalid = 1'b1;
+      s_axis_tdata  = beat;
+      s_axis_tuser  = 1'b1;
+      s_axis_tlast  = 1'b0;
+      @(negedge clk);
+      if (s_axis_tready === 1'b1) taken = cycle;
+      rate_at_start = int'(mode_rate);
+      step();
+      s_axis_tvalid = 1'b0;
+      s_axis_tuser  = 1'b0;
+      @(negedge clk);
+      rate_after = int'(mode_rate);
+    end
+  join
+  $display("start in cycle %0d, stream-port beat taken in cycle %0d, mode_rate %0d then %0d", w_cycle + 1, taken,
+           rate_at_start, rate_after);
+  if (taken < 0 || taken != w_cycle + 1)
+    fail($sformatf("the stream-port beat was taken in cycle %0d, the start is in cycle %0d", taken, w_cycle + 1));
+  if (bnq_tc_run_rate(model) != old_rate)
+    fail($sformatf("the model paces the run by mode %0d, the test set up %0d", bnq_tc_run_rate(model), old_rate));
+  if (rate_at_start != old_rate || rate_after != new_rate)
+    fail($sformatf("mode_rate %0d in the start cycle and %0d after it, expected %0d and %0d", rate_at_start,
+                   rate_after, old_rate, new_rate));
+
+  // cause in the cycle after the start, abort one cycle later
+  bnq_tc_fall(model, first, last);
+  if (first != w_cycle + 2 + 1 + TcRunTail || last != first)
+    fail($sformatf("the model ends the run in cycles %0d to %0d, the test expects %0d", first, last,
+                   w_cycle + 2 + 1 + TcRunTail));
+  timed_fall(w_cycle + 2 + 1 + TcRunTail, 1'b1, 1'b1);
+  repeat (20) step();
+  if (bnq_tc_played(model) != 0 || bnq_tc_first_beat(model) >= 0)
+    fail($sformatf("the model played %0d beats", bnq_tc_played(model)));
+  apb_read(BNQ_REG_CNT_BEATS_IN, -1, beats_after);
+  if (beats_after != beats_before + 1)
+    fail($sformatf("CNT_BEATS_IN went from %0d to %0d, the stream-port beat alone should enter", beats_before,
+                   beats_after));
+  apb_read(BNQ_REG_STATUS, LandingStatusBits, value);
+  if (value[BNQ_STATUS_PENDING] || value[BNQ_STATUS_EPOCH] == status_before[BNQ_STATUS_EPOCH])
+    fail($sformatf("engine STATUS 0x%h, the stream-port beat did not land the commit", value));
+  read_all_regs();
+  expect_model(BNQ_TC_REG_CAPT, 0, "TC_CAPT");
+  expect_mode_rate(new_rate, "after the landing");
+
+  // the stream that the beat opened is discarded
+  engine_dp_reset();
+endtask
+
+task automatic test_start_landing();
+  /*verilator no_inline_task*/
+  int rates[4] = '{BNQ_RATE_4, BNQ_RATE_1, BNQ_RATE_2, BNQ_RATE_4};
+  full_rate_axi();
+  load_capture(StartLen, 20.0, -1, 0.0, 0.0);
+  engine_setup(rates[0], CprDefault, 16'h1C00);
+  for (int i = 0; i < 3; i++) begin
+    wait_engine_idle();
+    commit_mode(rates[i+1], 2);
+    start_with_landing(rates[i], rates[i+1]);
+  end
+
+  // a whole run at the last rate
+  wait_engine_idle();
+  start_run(StartLen, 2, rates[3], 1'b1, 1'b0, 0, SliceQpsk);
+  wait_run(2 * StartLen * rate_gap(rates[3]) + 2000);
+  read_all_regs();
+  expect_model(BNQ_TC_REG_CAPT, 2 * StartLen, "TC_CAPT");
+  full_rate_axi();
+  read_words(MemCapt, 0, 2 * StartLen);
+  finish_test(2 * StartLen);
+endtask
+
+// PENDING COMMIT HELD PAST THE FIRST PLAYED BEAT
+// Kind 0: five beats on the stream ports open a stream without tlast, so the
+// first played beat neither starts a stream nor follows 16 beats of its
+// segment, and the commit lands on the first beat of pass 2. Kind 1: the MLP
+// is enabled and a datapath reset comes after the commit, so the first played
+// beat starts a stream but also the reload of the active bank. BUSY falls in
+// the cycle after the beat of the last slot of the K window has left, and the
+// commit lands on the first pass start after that. In each kind the first
+// commit keeps the rate and the run goes on, and the second changes it and
+// aborts the run.
+localparam int HeldOpenBeats = 5;
+localparam int HeldShortLen = 32;
+localparam int HeldReloadLen = 100;
+localparam int MlpReloadSlots = 128;  // K
+localparam int HeldLoops = 5;
+
+// An MLP of 128 MACs with small weights in bank 0.
+task automatic load_bank0();
+  apb_write(BNQ_REG_SHAPE0, 3 | (1 << 4) | (8 << 8) | (4 << 16) | (4 << 24));
+  apb_write(BNQ_REG_SHAPE1, 5 | (5 << 5) | (5 << 10) | (6 << 15) | (2 << 24));
+  for (int i = 0; i < 512; i++) begin
+    int data;
+    if (i / 8 >= BNQ_BIAS_BASE) data = $urandom_range(0, 127) - 64;
+    else for (int b = 0; b < 4; b++) data[8*b+:8] = 8'($urandom_range(0, 15) - 8);
+    apb_write(BNQ_REG_BANK0 + 4 * i, data);
+  end
+endtask
+
+// Beats on the stream ports at the pace of the rate, frame start on the first, no tlast.
+task automatic open_stream(input int beats, input int gap);
+  for (int b = 0; b < beats; b++) begin
+    bit [255:0] w;
+    if (b > 0 && gap > 1) begin
+      s_axis_tvalid = 1'b0;
+      repeat (gap - 1) step();
+    end
+    bnq_tc_src_beat(capture, b, w);
+    s_axis_tvalid = 1'b1;
+    s_axis_tdata  = w;
+    s_axis_tuser  = b == 0;
+    s_axis_tlast  = 1'b0;
+    do @(negedge clk); while (!(rst_n === 1'b1 && s_axis_tready === 1'b1));
+    step();
+  end
+  s_axis_tvalid = 1'b0;
+  s_axis_tuser  = 1'b0;
+endtask
+
+task automatic expect_pending(input bit want, input string when);
+  int value;
+  apb_read(BNQ_REG_STATUS, LandingStatusBits, value);
+  if (value[BNQ_STATUS_PENDING] != want)
+    fail($sformatf("engine STATUS 0x%h %s, the commit should be %s", value, when, want ? "pending" : "landed"));
+endtask
+
+task automatic held_round(input int kind, input int rate, input int new_rate, input int shift);
+  int len = kind == 0 ? HeldShortLen : HeldReloadLen;
+  int gap = rate_gap(rate);
+  int total = len * HeldLoops;
+  int landing;
+  int taken;
+  int status_before;
+  int value;
+  longint t0;
+  longint first;
+  longint last;
+  longint fall;
+  string held_name = kind == 0 ? "open stream of 5 beats" : "datapath reset with the MLP on";
+
+  // the played beat that the landing rules allow
+  if (kind == 0) begin
+    landing = len;
+  end else begin
+    int busy_fall = ((MlpReloadSlots >> rate) - 1) * gap + BNQ_LATENCY + 1;
+    landing = (busy_fall / (len * gap) + 1) * len;
+    if (landing * gap - busy_fall < 2 || (landing - len) * gap >= busy_fall - 1)
+      fail($sformatf("pass start %0d is too close to the fall of BUSY %0d cycles after the first beat", landing,
+                     busy_fall));
+  end
+  if (landing >= total) fail($sformatf("the landing beat %0d lies past the run", landing));
+
+  if (kind == 0) begin
+    open_stream(HeldOpenBeats, gap);
+    repeat (50) step();
+  end
+  commit_mode(new_rate, shift | (kind << 8));
+  if (kind == 1) engine_dp_pulse();
+  apb_read(BNQ_REG_STATUS, LandingStatusBits, status_before);
+  if (!status_before[BNQ_STATUS_PENDING]) fail("no commit pending before the start");
+  $display("%s, commit of rate code %0d pending at rate code %0d, landing expected on played beat %0d", held_name,
+           new_rate, rate, landing);
+
+  start_run(len, HeldLoops, rate, 1'b1, 1'b0, 0, SliceQpsk);
+  wait_beat(4, gap);
+  t0 = bnq_tc_first_beat(model);
+  expect_pending(1'b1, "after the first played beat");
+  wait_beat(landing - 16, gap);
+  expect_pending(1'b1, $sformatf("before played beat %0d", landing));
+  if (new_rate == rate) begin
+    wait_beat(landing + 16, gap);
+    apb_read(BNQ_REG_STATUS, LandingStatusBits, value);
+    if (value[BNQ_STATUS_PENDING] || value[BNQ_STATUS_EPOCH] == status_before[BNQ_STATUS_EPOCH])
+      fail($sformatf("engine STATUS 0x%h after played beat %0d, the commit did not land", value, landing));
+    wait_run(total * gap + 2000);
+    read_all_regs();
+    expect_model(BNQ_TC_REG_CAPT, total, "TC_CAPT");
+    full_rate_axi();
+    read_words(MemCapt, 0, total);
+    random_axi();
+    return;
+  end
+
+  // another rate: mode_rate changes after the landing beat, the cause, and the
+  // abort follows; the outputs that leave by the cause are taken
+  fall = t0 + landing * gap + 2 + TcRunTail;
+  taken = landing * gap + 1 >= BNQ_LATENCY ? taken_to_landing(landing, gap) : 0;
+  while (cycle <= t0 + landing * gap + 1) step();
+  expect_mode_rate(new_rate, "in the cycle after the landing beat");
+  bnq_tc_fall(model, first, last);
+  if (first != fall || last != fall)
+    fail($sformatf("the model ends the run in cycles %0d to %0d, the test expects %0d", first, last, fall));
+  allow_late = 1'b1;
+  timed_fall(fall, 1'b1, 1'b1);
+  if (bnq_tc_played(model) != played_to_landing(landing, gap))
+    fail($sformatf("the model played %0d beats, the test expects %0d", bnq_tc_played(model),
+                   played_to_landing(landing, gap)));
+  apb_read(BNQ_REG_STATUS, LandingStatusBits, value);
+  if (value[BNQ_STATUS_PENDING] || value[BNQ_STATUS_EPOCH] == status_before[BNQ_STATUS_EPOCH])
+    fail($sformatf("engine STATUS 0x%h after the abort, the commit did not land", value));
+  read_all_regs();
+  expect_model(BNQ_TC_REG_CAPT, taken, "TC_CAPT");
+  full_rate_axi();
+  read_words(MemCapt, 0, taken + 8);
+  random_axi();
+  engine_dp_pulse();
+  allow_late = 1'b0;
+endtask
+
+task automatic test_commit_held(input int kind);
+  /*verilator no_inline_task*/
+  int rate = kind == 0 ? BNQ_RATE_2 : BNQ_RATE_4;
+  int new_rate = kind == 0 ? BNQ_RATE_1 : BNQ_RATE_2;
+  int len = kind == 0 ? HeldShortLen : HeldReloadLen;
+  full_rate_axi();
+  load_capture(len, 20.0, -1, 0.0, 0.0);
+  random_axi();
+  if (kind == 1) begin
+    load_bank0();
+    apb_write(BNQ_REG_OUTP, 2 | (1 << 8));
+  end
+  engine_setup(rate, CprDefault, 16'h1C00);
+
+  // the K window of the first load
+  if (kind == 1) stream_beats(MlpReloadSlots + 16, rate_gap(rate));
+  wait_engine_idle();
+  held_round(kind, rate, rate, 1 + kind);
+  wait_engine_idle();
+  held_round(kind, rate, new_rate, 2);
+  finish_test(len * HeldLoops);
+endtask
+
+// CYCLE-EXACT WRITES
+// Cycles from the start of an APB write with no idle cycles to its pready
+// cycle, and from queueing a register write on an idle AXI bus at full rate to
+// its W handshake.
+int apb_write_lead = -1;
+int axi_write_lead = -1;
+
+task automatic measure_write_leads();
+  int idle_max = apb_idle_max;
+  int prev_b = blocking_b;
+  bit [63:0] d[$];
+  longint start;
+  apb_idle_max = 0;
+  start = cycle;
+  apb_write(BNQ_REG_IRQ_EN, 0);
+  apb_write_lead = int'(apb_cycle - start);
+  apb_idle_max = idle_max;
+
+  full_rate_axi();
+  axi_wait_idle();
+  start = cycle;
+  d.push_back({32'($urandom), 32'(SliceQpsk)});
+  queue_write_data(BlockingId, RegBase + BNQ_TC_REG_SLICE, 0, 2, BNQ_AXI_INCR, d);
+  while (blocking_b == prev_b) step();
+  void'(blocking_bresp.pop_front());
+  axi_write_lead = int'(last_w_cycle - start);
+  $display("APB write completes %0d cycles after it starts, an AXI write has W %0d cycles after it is queued",
+           apb_write_lead, axi_write_lead);
+endtask
+
+// An engine CTRL write whose pready cycle is target.
+task automatic eng_ctrl_write_at(input longint target, input int data);
+  int idle_max = apb_idle_max;
+  if (cycle + apb_write_lead > target) fail($sformatf("CTRL write aimed at cycle %0d too late", target));
+  while (cycle + apb_write_lead < target) step();
+  apb_idle_max = 0;
+  apb_write(BNQ_REG_CTRL, data);
+  apb_idle_max = idle_max;
+  if (apb_cycle != target) fail($sformatf("CTRL write completed in cycle %0d, aimed at %0d", apb_cycle, target));
+endtask
+
+// A TC_CTRL write whose W handshake is in w_target, on an idle bus at full rate.
+task automatic tc_ctrl_write_at(input longint w_target, input int value);
+  bit [63:0] d[$];
+  int prev_b = blocking_b;
+  longint start = cycle;
+  if (cycle + axi_write_lead > w_target) fail($sformatf("TC_CTRL write aimed at cycle %0d too late", w_target));
+  while (cycle + axi_write_lead < w_target) step();
+  d.push_back({32'($urandom), 32'(value)});
+  queue_write_data(BlockingId, RegBase + BNQ_TC_REG_CTRL, 0, 2, BNQ_AXI_INCR, d);
+  while (blocking_b == prev_b) begin
+    step();
+    if (cycle - start > AxiTimeout) begin
+      fail("TC_CTRL write never answered");
+      finish_test(0);
+    end
+  end
+  void'(blocking_bresp.pop_front());
+  if (last_w_cycle != w_target)
+    fail($sformatf("TC_CTRL write with W in cycle %0d, aimed at %0d", last_w_cycle, w_target));
+endtask
+
+// ABORT CAUSE IN THE TAIL OF A RUN
+// The last output beat of a 16-beat run is due in cycle due, and RUNNING falls
+// with DONE in due + 8. A write with RUN clear or a datapath reset whose cause
+// is in due + k for k from 0 to 7 aborts the run, and RUNNING falls with ABORTED
+// alone 9 cycles after the cause. A cause in due + 8 finds RUNNING low and
+// changes nothing. The write reaches the registers in the cycle after its W
+// handshake, and a datapath reset drops s_axis_tready in the cycle after its
+// write.
+localparam int TailLen = 16;
+
+task automatic tail_abort(input bit dp_reset, input int offset);
+  int gap = rate_gap(BNQ_RATE_4);
+  bit aborted = offset < TcRunTail;
+  longint due;
+  longint cause;
+  longint fall;
+  longint first;
+  longint last;
+  int value;
+  int taken;
+  string cause_name = dp_reset ? "datapath reset" : "TC_CTRL write with RUN clear";
+  string outcome = aborted ? "ABORTED" : "DONE";
+  full_rate_axi();
+  start_run(TailLen, 1, BNQ_RATE_4, 1'b1, 1'b0, 0, SliceQpsk);
+  do step(); while (bnq_tc_first_beat(model) < 0);
+  due = bnq_tc_first_beat(model) + (TailLen - 1) * gap + BNQ_LATENCY;
+  cause = due + offset;
+  fall = aborted ? cause + 1 + TcRunTail : due + TcRunTail;
+
+  // a beat that would leave after the write that sets DP_RESET is lost
+  taken = dp_reset && offset == 0 ? TailLen - 1 : TailLen;
+  $display("%s with its cause in cycle %0d, %0d after the last output beat was due", cause_name, cause, offset);
+  if (dp_reset) begin
+    fork
+      timed_fall(fall, aborted, 1'b0);
+      begin
+        eng_ctrl_write_at(cause - 1, (1 << BNQ_CTRL_ENABLE) | (1 << BNQ_CTRL_DP_RESET));
+        bnq_tc_fall(model, first, last);
+        if (first != fall || last != fall)
+          fail($sformatf("the model ends the run in cycles %0d to %0d, the test expects %0d", first, last, fall));
+      end
+    join
+  end else begin
+    tc_ctrl_write_at(cause - 1, ctrl_value(1'b0, 1'b1, 1'b0, 1));
+    bnq_tc_fall(model, first, last);
+    if (first != fall || last != fall)
+      fail($sformatf("the model ends the run in cycles %0d to %0d, the test expects %0d", first, last, fall));
+
+    // The write reaches the registers in the cycle of the fall, where a read
+    // waits a cycle, so the status is read afterwards.
+    if (aborted) timed_fall(fall, 1'b1, 1'b0);
+    else while (cycle <= fall) step();
+  end
+  repeat (20) step();
+  read_all_regs();
+  value = bnq_tc_reg(model, BNQ_TC_REG_STATUS);
+  if (value[BNQ_TC_STATUS_DONE] != !aborted || value[BNQ_TC_STATUS_ABORTED] != aborted ||
+      value[BNQ_TC_STATUS_RATE_CHANGE])
+    fail($sformatf("the model holds TC_STATUS 0x%h, the test expects %s alone", value, outcome));
+  expect_model(BNQ_TC_REG_CAPT, taken, "TC_CAPT");
+  read_words(MemCapt, 0, TailLen);
+  if (dp_reset) begin
+    apb_write(BNQ_REG_CTRL, 1 << BNQ_CTRL_ENABLE);
+    do begin
+      repeat (20) step();
+      apb_read(BNQ_REG_STATUS, 1 << BNQ_STATUS_DP_RESET, value);
+    end while (value[BNQ_STATUS_DP_RESET]);
+  end
+  wait_engine_idle();
+endtask
+
+// Offsets first to last, each with both causes.
+task automatic test_tail_abort(input int first, input int last);
+  /*verilator no_inline_task*/
+  full_rate_axi();
+  load_capture(TailLen, 20.0, -1, 0.0, 0.0);
+  engine_setup(BNQ_RATE_4, CprDefault, 16'h1C00);
+  measure_write_leads();
+  for (int kind = 0; kind < 2; kind++)
+    for (int offset = first; offset <= last; offset++) tail_abort(kind == 1, offset);
+  finish_test(2 * (last - first + 1) * TailLen - 1);
 endtask
