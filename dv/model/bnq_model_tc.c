@@ -359,10 +359,12 @@ int bnq_tc_apb_write(void *h, long long cycle, int addr, int data) {
     }
     if (!(m->eng_ctrl & 2u) && (old & 2u)) m->ready_from = m->dp_set + 259 > cycle + 2 ? m->dp_set + 259 : cycle + 2;
 
-    /* The first cycle with s_axis_tready low is the cause. The beat due then is presented and not taken. */
-    if (!tready(m, cycle + 1) && m->run.active) {
-      run_abort(m, cycle + 2, cycle + 2);
-      m->run.play_until = cycle + 1;
+    /* The first cycle with s_axis_tready low is the cause. The beat due then is presented and not taken.
+       A cause in the cycle in which RUNNING falls, or later, finds no run and changes nothing. */
+    long long cause = cycle + 1;
+    if (!tready(m, cause) && m->run.active && (m->run.fall < 0 || cause < m->run.fall)) {
+      run_abort(m, cause + 1, cause + 1);
+      m->run.play_until = cause;
     }
   }
   return err;
