@@ -1383,13 +1383,15 @@ one run tail after the abort ``RUNNING`` falls and ``ABORTED`` is set.
 ``RATE_CHANGE`` is set with it when ``mode_rate`` shows another rate in the
 cycle of the abort, whatever the cause was, so a rate change in the cycle
 after a write or a fall of ``s_axis_tready`` also sets it. A run is running
-until ``RUNNING`` falls, so a cause in the run tail after its last output beat
-was due still aborts it, and ``ABORTED`` is then set instead of ``DONE``. An
-abort other than by a datapath reset leaves the engine's stream open without
-``tlast``, so the outputs of the last beats played can leave late and only
-once later input arrives (see `Latency and release`_). Software issues a
-datapath reset before the next run to discard them. The effect of ``rst_n`` on
-the test chip is listed under `Resets`_.
+until ``RUNNING`` falls. With ``e`` the cycle in which the output beat of the
+last played beat is due, a cause in cycles ``e`` to ``e+7`` still aborts the
+run, and ``ABORTED`` is then set instead of ``DONE``. A cause in cycle
+``e+8``, in which ``RUNNING`` falls with ``DONE``, or later changes nothing.
+An abort other than by a datapath reset leaves the engine's stream open without
+``tlast``, so the outputs of the last beats played can leave late and only once
+later input arrives (see `Latency and release`_). Software issues a datapath
+reset before the next run to discard them. The effect of ``rst_n`` on the test
+chip is listed under `Resets`_.
 
 The table lists the cases where a run meets another request.
 
