@@ -242,8 +242,7 @@ The medium cases changed rules, and the low ones changed wording only.
        ``tc_tail_abort`` (a write with RUN clear and a datapath reset whose
        cause is in each cycle from the one in which the last output beat is
        due to the last one before ``RUNNING`` falls), ``tc_tail_edge`` (the
-       same with the cause in the cycle of the fall, which sets ``DONE``;
-       known-fail, see Known issues)
+       same with the cause in the cycle of the fall, which sets ``DONE``)
    * - A frame start that replaces the beat that landed a rate change could
        move the change of ``mode_rate``.
      - low

@@ -1,5 +1,5 @@
 UNIT_TESTS :=
 TOP_TESTS :=
-KNOWN_FAIL := tc_tail_edge
+KNOWN_FAIL :=
 
 include $(sort $(wildcard dv/*/test.mk))
