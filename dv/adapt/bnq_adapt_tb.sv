@@ -371,6 +371,22 @@ module bnq_adapt_tb;
     in_data  <= '0;
   endtask
 
+  function automatic logic [BNQ_TAG_W-1:0] pad_tag();
+    logic [BNQ_TAG_W-1:0] tag = '0;
+    tag[BNQ_TAG_PAD]   = 1'b1;
+    tag[BNQ_TAG_EPOCH] = epoch[0];
+    tag[BNQ_TAG_SEG]   = seg_id[0];
+    return tag;
+  endfunction
+
+  // stimulus end, one pad slot
+  task automatic send_last_pad();
+    bnq_adapt_ref_close(ref_h);
+    send_pad(4 >> rate, pad_tag());
+    @(posedge clk);
+    in_valid <= 1'b0;
+  endtask
+
   // The first epoch starts from the reset taps and ends on a block boundary. Later epochs change the
   // mode, the block length and the step, with or without RESTART, and one of them is frozen.
   function automatic logic [BNQ_CFG_W-1:0] epoch_cfg(input int idx, input int rate_code,
@@ -504,25 +520,10 @@ module bnq_adapt_tb;
       end
       if (ends_stream) begin
         bnq_adapt_ref_close(ref_h);
-        for (int pad = 0; pad < BNQ_PADS; pad++) begin
-          logic [BNQ_TAG_W-1:0] tag = '0;
-          tag[BNQ_TAG_PAD]   = 1'b1;
-          tag[BNQ_TAG_EPOCH] = epoch[0];
-          tag[BNQ_TAG_SEG]   = seg_id[0];
-          send_pad(s, tag);
-        end
+        for (int pad = 0; pad < BNQ_PADS; pad++) send_pad(s, pad_tag());
       end
     end
-    bnq_adapt_ref_close(ref_h);
-    begin
-      logic [BNQ_TAG_W-1:0] tag = '0;
-      tag[BNQ_TAG_PAD]   = 1'b1;
-      tag[BNQ_TAG_EPOCH] = epoch[0];
-      tag[BNQ_TAG_SEG]   = seg_id[0];
-      send_pad(4 >> rate, tag);
-    end
-    @(posedge clk);
-    in_valid <= 1'b0;
+    send_last_pad();
   endtask
 
   // LONG EPOCHS AFTER DD
@@ -613,16 +614,7 @@ module bnq_adapt_tb;
         model_dd[idx] = state[0];
       end
     end
-    bnq_adapt_ref_close(ref_h);
-    begin
-      logic [BNQ_TAG_W-1:0] tag = '0;
-      tag[BNQ_TAG_PAD]   = 1'b1;
-      tag[BNQ_TAG_EPOCH] = epoch[0];
-      tag[BNQ_TAG_SEG]   = seg_id[0];
-      send_pad(4 >> rate, tag);
-    end
-    @(posedge clk);
-    in_valid <= 1'b0;
+    send_last_pad();
   endtask
 
   // The stimulus must reach the case: every long epoch follows a DD epoch that reached DD, adapts
