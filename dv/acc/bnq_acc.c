@@ -28,17 +28,23 @@ static double *alloc_symbols(void) {
   return v;
 }
 
+/* The 16QAM channel of the SNR target through the fixed-point model. Returns 2 when it cannot run. */
+static int run_snr_channel(bnq_chan_cfg *cfg, bnq_chan_out *chan, uint32_t regs[BNQ_RUN_REGS], double *fixed,
+                           bnq_run_stats *stats) {
+  bnq_run_channel(cfg, 0, 1, 1);
+  bnq_run_regs(regs, cfg->fmt);
+  if (bnq_chan_generate(cfg, SYMBOLS, chan)) return 2;
+  return bnq_run_fixed(regs, chan, NULL, fixed, stats) ? 2 : 0;
+}
+
 /* FIXED-POINT AGAINST DOUBLE */
 static int test_snr(void) {
   bnq_chan_cfg cfg;
   bnq_chan_out chan;
   uint32_t regs[BNQ_RUN_REGS];
   bnq_run_stats stats;
-  bnq_run_channel(&cfg, 0, 1, 1);
-  bnq_run_regs(regs, cfg.fmt);
-  if (bnq_chan_generate(&cfg, SYMBOLS, &chan)) return 2;
   double *fixed = alloc_symbols(), *ideal = alloc_symbols();
-  if (bnq_run_fixed(regs, &chan, NULL, fixed, &stats) || bnq_run_double(regs, &chan, 0, ideal)) return 2;
+  if (run_snr_channel(&cfg, &chan, regs, fixed, &stats) || bnq_run_double(regs, &chan, 0, ideal)) return 2;
 
   double snr_fixed = snr(&chan, fixed, STEADY, SYMBOLS - STEADY);
   double snr_double = snr(&chan, ideal, STEADY, SYMBOLS - STEADY);
@@ -60,11 +66,8 @@ static int test_slip(void) {
   bnq_chan_out chan;
   uint32_t regs[BNQ_RUN_REGS];
   bnq_run_stats stats;
-  bnq_run_channel(&cfg, 0, 1, 1);
-  bnq_run_regs(regs, cfg.fmt);
-  if (bnq_chan_generate(&cfg, SYMBOLS, &chan)) return 2;
   double *fixed = alloc_symbols();
-  if (bnq_run_fixed(regs, &chan, NULL, fixed, &stats)) return 2;
+  if (run_snr_channel(&cfg, &chan, regs, fixed, &stats)) return 2;
 
   uint32_t x = stats.cnt_slip[0], y = stats.cnt_slip[1];
   int quiet = stats.last_slip < STEADY;
