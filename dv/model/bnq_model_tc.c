@@ -1020,6 +1020,9 @@ static tc_burst *burst_new(tc_model *m) {
   return 0;
 }
 
+/* Response of a burst, the worst of its beats */
+static int burst_resp(const tc_burst *b) { return b->outside ? RESP_DECERR : b->resp; }
+
 /* Checks a burst at its acceptance and returns the response of the burst, the worst of its beats. */
 static int burst_accept(tc_model *m, long long cycle, int write, int id, int addr, int len, int size, int burst) {
   tc_burst *b = burst_new(m);
@@ -1064,7 +1067,7 @@ static int burst_accept(tc_model *m, long long cycle, int write, int id, int add
     b->amb = region != REGION_REGS && amb;
     b->outside = outside;
   }
-  return b->amb ? RESP_OKAY_OR_SLVERR : b->outside ? RESP_DECERR : b->resp;
+  return b->amb ? RESP_OKAY_OR_SLVERR : burst_resp(b);
 }
 
 /* Response of the beat at address a */
@@ -1210,7 +1213,7 @@ int bnq_tc_b(void *h, long long cycle, int id, int resp) {
     return -1;
   }
   if (b->beats <= b->len) tc_fail(m, "bresp for id %d before the last write beat", id);
-  int want = b->outside ? RESP_DECERR : b->resp;
+  int want = burst_resp(b);
   if (b->amb) {
     if (resp != RESP_OKAY && resp != RESP_SLVERR)
       tc_fail(m, "bresp %d for a burst at 0x%05x near a run edge, expected OKAY or SLVERR", resp, b->addr);
