@@ -378,7 +378,8 @@ Event                                   Effect
 Input beat arrives in ``t``             Its output beat leaves in ``t + L`` in every mode
                                         while the source keeps to the `Source rule`_
 Register write in ``c``                 Reads return the new value from ``c+1``
-``CTRL.ENABLE`` written in ``c``        ``s_axis_tready`` follows from ``c+1``
+``CTRL.ENABLE`` written in ``c``        ``s_axis_tready`` follows from ``c+1``, or just
+                                        after ``rst_n`` as stated under `Resets`_
 ``CTRL.DP_RESET`` set or cleared        The sequence of `Resets`_
 ``CTRL.CNT_CLEAR`` in ``c``             Every counter reads 0 from ``c+1``
 ``CTRL.SNAP`` in ``c``                  ``MON_STATUS.SNAP_WAIT`` reads 1 from ``c+1``
@@ -396,7 +397,8 @@ Counted event                           Counter and ``ERR`` bit a few cycles aft
 Last output beat of a monitor block     ``MON_X``, ``MON_Y`` and ``SEQ`` change, and
 leaves in ``o``                         ``VALID`` is set, by ``o+8``
 Snapshot beat arrives in ``t``          ``SNAP_WAIT`` falls and ``SNAP_DONE`` is set by
-                                        ``t + L``
+                                        ``t + L``, or by the cycle in which that beat
+                                        leaves when it is late
 Write beat reaches the test-chip        Reads return the new value from ``w+1``. A start
 registers in ``w``                      or a refusal is made in ``w``, and ``RUNNING`` or
                                         ``REFUSED`` shows from ``w+1``
@@ -527,10 +529,13 @@ bits, both banks' shape registers, every datapath state. The bank memories keep
 their contents but no bank is loaded, and ``OUTP.MLP_EN`` is 0, so no
 correction is added until a commit enables a bank. While ``rst_n`` or its
 synchronizer is active, ``s_axis_tready`` is low and APB transfers wait with
-``pready`` low. An APB access in the first cycle after ``rst_n`` rises waits
-until the synchronizer releases (two cycles) and then completes normally. In
-the test-chip build the AXI ready signals are low at the same time, and an AXI
-burst in the first cycle after that completes normally.
+``pready`` low. An APB access set up in the first cycle after ``rst_n``
+rises (cycle ``r``) waits until the synchronizer releases (two cycles) and
+then completes normally (a write in ``r+3``). In the test-chip build the AXI
+ready signals are low at the same time, and an AXI burst in the first cycle
+after that completes normally. The datapath leaves its reset one cycle after
+the registers, so ``s_axis_tready`` is high no earlier than ``r+5``, and a
+``CTRL.ENABLE`` written before then opens the input in ``r+5``.
 
 ``CTRL.DP_RESET`` is the datapath reset. Take ``t`` as the cycle of the write
 that takes it from 0 to 1. A write that leaves it at 1 changes nothing. From cycle ``t+1``, ``s_axis_tready`` is low and
@@ -1403,10 +1408,9 @@ Write of ``TC_CTRL`` that leaves out byte 0                    Neither starts no
 Start and a beat on the stream ports in the same cycle         The beat enters the engine. When it lands a
                                                                rate change, the run aborts while it waits
                                                                for its first memory read
-Start while a burst accepted before it is in progress          The burst finishes normally, and the run's
-                                                               first memory read waits until the burst has
+Start while a burst accepted before it, or in the same         The burst finishes normally, and the run's
+cycle, is in progress                                          first memory read waits until the burst has
                                                                made its last memory access
-Burst accepted in the cycle of the start                       ``SLVERR`` when it addresses a memory in use
 Burst accepted in the cycle in which ``RUNNING`` falls         Served normally
 Two causes of an abort in one cycle, or a cause after the      One abort. ``RATE_CHANGE`` follows the rule
 first                                                          above, and the counters keep their values
