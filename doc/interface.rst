@@ -462,14 +462,15 @@ Software writes the shadow registers (``MODE`` to ``OUTP``, and the taps) and
 then writes ``COMMIT.GO``. The commit is checked at once against the shadow
 values and the bank shapes:
 
-=============================================  =================================
-Check                                          Error bit when it fails
-=============================================  =================================
-every field in its legal range (table)         ``ERR.CMT_RANGE``
-MLP cost of the bank to be active within       ``ERR.CMT_BUDGET``
-the new mode's budget
-no epoch change in flight (``STATUS.BUSY``)    ``ERR.CMT_BUSY``
-=============================================  =================================
+=================================================  =================================
+Check                                              Error bit when it fails
+=================================================  =================================
+every field in its legal range (table)             ``ERR.CMT_RANGE``
+MLP cost of the bank to be active within the       ``ERR.CMT_BUDGET``
+new mode's budget, checked only when
+``MODE.RATE`` and that bank's shape are in range
+no epoch change in flight (``STATUS.BUSY``)        ``ERR.CMT_BUSY``
+=================================================  =================================
 
 A refused commit changes nothing but its error bits. Every check that fails
 sets its own bit, so a commit can set several at once. An accepted commit copies
@@ -498,10 +499,13 @@ is added to the pending value, and the value in use takes the pending value of
 the end of block ``b-1``. The update from block ``b`` is therefore in use from
 the first slot of block ``b+2``. Clamps are counted when the pending value is
 computed. At the first slot of every epoch each loop drops its partial block,
-and its pending value returns to the value in use. With
-``RESTART`` set, each loop also reloads its state: AGC gain from ``AGC.INIT``,
-taps from the tap registers, NCO phase 0 and frequency from ``NCO_F0``, and the
-adaptation returns to CMA (or RDE). The BPS unwrapping restarts too.
+and its pending value returns to the value in use. When block ``b`` ends on
+the epoch's last slot, the AGC gain in use still takes the pending value,
+while the taps and the NCO keep the value in use and drop the pending one
+with the epoch start. With ``RESTART`` set, each loop also reloads its
+state: AGC gain from ``AGC.INIT``, taps from the tap registers, NCO phase 0
+and frequency from ``NCO_F0``, and the adaptation returns to CMA (or RDE).
+The BPS unwrapping restarts too.
 
 Weight banks and the K window
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -510,16 +514,20 @@ There are two weight banks, each with its shape registers. ``OUTP.MLP_EN`` and
 ``OUTP.MLP_BANK`` of the pending set say which bank runs. The MLP array holds
 one copy of the network. It reloads at an epoch boundary when the MLP is
 enabled in the new set and either the bank differs from the loaded one, the
-mode changes, or nothing is loaded. An epoch that disables the MLP unloads the
-array, so enabling it again always reloads. A reload takes the array out of service
-for exactly K = 128 data slots from the boundary slot. Those symbols get no
-correction, and their beats carry ``NOCORR``.
+rate mode changes, or nothing is loaded. A change of ``MODE.FMT`` alone does
+not reload. An epoch that disables the MLP unloads the array, so enabling it
+again always reloads. A reload takes the array out of service for exactly
+K = 128 data slots from the boundary slot. Those symbols get no correction,
+and their beats carry ``NOCORR``.
 
 A bank is locked when the current settings set enables the MLP with that
 bank, and, while ``STATUS.BUSY`` is set, also when the other set (the pending
-one, or the one being replaced) enables the MLP with it. Writes to a locked
-bank, its words or its shape registers get ``PSLVERR`` and change nothing. The shape that was checked at commit is therefore the shape that is
-loaded. Reads of either bank are always allowed.
+one, or the one being replaced) enables the MLP with it. From the write that
+clears ``DP_RESET``, a set that was being replaced locks no bank, because the
+datapath reset ends the replacement. Writes to a locked bank, its words or
+its shape registers get ``PSLVERR`` and change nothing. The shape that was
+checked at commit is therefore the shape that is loaded. Reads of either bank
+are always allowed.
 
 Resets
 ~~~~~~
@@ -542,7 +550,8 @@ that takes it from 0 to 1. A write that leaves it at 1 changes nothing. From cyc
 ``m_axis_tvalid`` stays low until new beats have come through, so beats whose
 release time is not yet reached are lost. The waiting input beat, and a beat
 whose cutting would start after cycle ``t``, are dropped. They count in
-``CNT_BEATS_IN`` and not in ``CNT_OVERRUN``. Every beat whose
+``CNT_BEATS_IN`` but not in ``CNT_OVERRUN``, and their ``tlast`` is neither
+honoured nor counted in ``CNT_SHORT``. Every beat whose
 cutting started by cycle ``t`` is finished as if it had carried an honoured
 ``tlast``. Its slots pass every unit, and their events are counted and set
 their error bits, although their output beats never leave. In cycles
@@ -566,7 +575,9 @@ supplies is never ignored, and it neither increments ``CNT_SHORT`` nor sets
 and drain`_ and `Settings, commit and epochs`_), so only the drain follows a
 shorter segment, and no window spans more than two segments.
 
-When ``DP_RESET`` returns to 0:
+While ``DP_RESET`` is 1, ``STATUS.BUSY`` keeps its value, and a commit
+accepted then sets it. From the cycle after the write that clears
+``DP_RESET``:
 
 - the current epoch's settings stay in force; an epoch that had already landed
   is current in every unit;
@@ -715,12 +726,13 @@ Switch to DD
   With ``DD.EN`` set, each block also sums ``|d_q - y_q|^2`` over both
   polarizations. When that sum shifted right by ``log2(B)`` is below
   ``DD.THR`` for ``DD.HOLD`` consecutive blocks, adaptation uses DD from the
-  next block on, and ``STATUS.DD`` is set. It stays in DD until a ``RESTART``
-  or a reset. The adaptation starts (CMA, block count 0) at either reset and at
-  a ``RESTART``. Blocks with ``EQ.ADAPT_EN`` clear neither count toward the
-  switch nor break a run. A slot uses DD only while its own settings set has
-  ``DD.EN``, so an epoch without it returns to CMA or RDE while ``STATUS.DD``
-  stays set. DD requires ``B >= 128``.
+  next block on, and ``STATUS.DD`` is set. With ``DD.HOLD`` 0 the switch is
+  made at the end of the first block tested, whatever its sum. It stays in DD
+  until a ``RESTART`` or a reset. The adaptation starts (CMA, block count 0)
+  at either reset and at a ``RESTART``. Blocks with ``EQ.ADAPT_EN`` clear
+  neither count toward the switch nor break a run. A slot uses DD only while
+  its own settings set has ``DD.EN``, so an epoch without it returns to CMA or
+  RDE while ``STATUS.DD`` stays set. DD requires ``B >= 128``.
 
 Epoch after DD
   When an epoch without ``DD.EN`` follows an epoch with it, the adaptation
@@ -748,8 +760,10 @@ Polarization singularity
   complement of the X taps, ``h_yx[k] = -conj(h_xy[14-k])`` and ``h_yy[k] =
   conj(h_xx[14-k])``, in place of that block's Y update, on the same schedule.
   ``CNT_SING`` increments and ``ERR.SING`` is set. The test uses the taps after
-  the block's update, and a negated tap of -2048 clamps to 2047 (its
-  accumulator to 2^27 - 1, counted as ``LOOP``).
+  the block's update. A rebuilt accumulator is its new tap shifted left by 16,
+  except that a negated tap of -2048 clamps to 2047 and its accumulator to
+  2^27 - 1 (counted as ``LOOP``). Clamps of the Y update that the rebuild
+  replaces are still counted as ``LOOP``.
 
 Carrier recovery
 ----------------
