@@ -503,7 +503,7 @@ and its pending value returns to the value in use. When block ``b`` ends on
 the epoch's last slot, the AGC gain in use still takes the pending value,
 while the taps and the NCO keep the value in use and drop the pending one
 with the epoch start. With ``RESTART`` set, each loop also reloads its
-state: AGC gain from ``AGC.INIT``, taps from the tap registers, NCO phase 0
+state: AGC gain from ``AGC.INIT``, taps from the settings set, NCO phase 0
 and frequency from ``NCO_F0``, and the adaptation returns to CMA (or RDE).
 The BPS unwrapping restarts too.
 
