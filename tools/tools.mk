@@ -60,8 +60,9 @@ SYNTH = gatesyn --top $(1) --threads $(SYNTH_THREADS) \
 EQ_REF = gatesyn ref --top $(1) $(addprefix --lib ,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)) \
 	$(addprefix -G ,$(4)) -o $(3) -f $(2)
 
-# The job runs in its own folder with the reference, netlist and stages one folder below.
-# $(call EQ_JOB,top,folder) writes folder/job.yaml
+# The job runs in its own folder with the reference, netlist and stages one folder below. A unit
+# without a clock port gets an empty clock and a job without the clock line.
+# $(call EQ_JOB,top,folder,clock) writes folder/job.yaml
 define EQ_JOB
 	printf '%s\n' \
 	  "input_paths:" \
@@ -74,7 +75,7 @@ define EQ_JOB
 	  "mode: replace" \
 	  "golden_x: free" \
 	  "coarse_cells: true" \
-	  "clock: ['clk']" \
+	  $(if $(strip $(3)),"clock: ['$(strip $(3))']") \
 	  "hints: ['in/stages']" \
 	  "budget_wall_s: 1800" > $(2)/job.yaml
 endef
@@ -93,9 +94,11 @@ PNR_RUN = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(1)) \
 	NUM_CORES=$(PNR_CORES) -o $(abspath $(4))/1_2_yosys.v -o $(abspath $(4))/1_2_yosys.sdc $(3)
 
 # SYNTHESIS LOG
-# An SDC line that synthesis cannot apply is only a warning there, so the log is searched for it.
-# $(call SYNTH_LOG_CHECK,log)
-SYNTH_LOG_CHECK = ! grep -E '\[SDC-002\]' $(1)
+# Synthesis ends with exit 0 whatever the slack, and tells an SDC line that it cannot apply or a clock
+# out of reach only in its log. The check fails unless the log shows a finished run, every SDC line
+# applied and the clock met, and it writes the run's cells, registers, area and slack to the summary.
+# $(call SYNTH_LOG_CHECK,log,summary)
+SYNTH_LOG_CHECK = python3 tools/synth_log.py $(1) $(2)
 
 # TIMING OF PATHS BETWEEN UNITS
 # A full build synthesized with its timing report in the same run, since a netlist read back lacks the
