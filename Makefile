@@ -90,11 +90,14 @@ elab:
 	$(if $(filter $(TEST_CHIP_TOP),$(TOP)),,$(call SYN_LINT,$(TEST_CHIP_TOP),$(TEST_CHIP_F)))
 
 # SYNTHESIS
+# The run fails unless it finished with every SDC line applied and the clock met, and it prints its
+# cells, registers, area and slack.
 synth:
 	@mkdir -p $(BUILD)/synth
+	@rm -f $(BUILD)/synth/$(TOP).v $(BUILD)/synth/synth.txt
 	$(call SYNTH,$(TOP),$(STREAM_F),$(SDC),$(BUILD)/synth/$(TOP).v,$(BUILD)/synth/stages,,$(SYNTH_FULL_OPTIONS)) \
 		2>&1 | tee $(BUILD)/synth/synth.log; exit $${PIPESTATUS[0]}
-	$(call SYNTH_LOG_CHECK,$(BUILD)/synth/synth.log)
+	$(call SYNTH_LOG_CHECK,$(BUILD)/synth/synth.log,$(BUILD)/synth/synth.txt)
 
 # PATHS BETWEEN UNITS
 # No layout times a path between two units, or between a unit and the logic or ports of the top, so

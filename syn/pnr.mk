@@ -58,12 +58,13 @@ pnr:
 	$(MAKE) --no-print-directory pnr-eq || status=1; \
 	exit $$status
 
+# The synthesis of the unit must finish with every SDC line applied and the clock met.
 pnr-synth:
-	@rm -rf $(PNR_SYNTH_DIR)
+	@rm -rf $(PNR_SYNTH_DIR) $(PNR_WORK)/check.txt
 	@mkdir -p $(PNR_SYNTH_DIR)
 	$(call SYNTH,$(PNR_UNIT),$(PNR_FILES),$(SDC),$(PNR_NETLIST),$(PNR_SYNTH_DIR)/stages,$(PNR_PARAMS)) \
 		> $(PNR_SYNTH_DIR)/synth.log 2>&1
-	$(call SYNTH_LOG_CHECK,$(PNR_SYNTH_DIR)/synth.log)
+	$(call SYNTH_LOG_CHECK,$(PNR_SYNTH_DIR)/synth.log,$(PNR_SYNTH_DIR)/synth.txt)
 
 # The layout starts afresh from the netlist of pnr-synth.
 pnr-layout:
@@ -75,7 +76,7 @@ pnr-layout:
 	$(call PNR_RUN,$(PNR_CONFIG),$(PNR_NETLIST),finish,$(PNR_RESULTS)) > $(PNR_WORK)/flow.log 2>&1
 
 pnr-check:
-	python3 syn/pnr_check.py $(PNR_NAME) $(PNR_REPORTS) $(PNR_LOGS) $(PNR_SYNTH_DIR)/synth.log \
+	python3 syn/pnr_check.py $(PNR_NAME) $(PNR_REPORTS) $(PNR_LOGS) $(PNR_SYNTH_DIR)/synth.txt \
 		| tee $(PNR_WORK)/check.txt; exit $${PIPESTATUS[0]}
 
 # The routed netlist is compared with the RTL of the unit.
@@ -86,7 +87,7 @@ pnr-eq:
 	$(call EQ_REF,$(PNR_UNIT),$(PNR_FILES),$(PNR_EQ_DIR)/in/ref.v,$(PNR_PARAMS)) > $(PNR_EQ_DIR)/ref.log 2>&1
 	cp $(PNR_RESULTS)/6_final.v $(PNR_EQ_DIR)/in/net.v
 	cp -r $(PNR_SYNTH_DIR)/stages $(PNR_EQ_DIR)/in/stages
-	$(call EQ_JOB,$(PNR_UNIT),$(PNR_EQ_DIR))
+	$(call EQ_JOB,$(PNR_UNIT),$(PNR_EQ_DIR),clk)
 	$(call EQ_RUN,$(PNR_EQ_DIR)) > $(PNR_EQ_DIR)/eq.log 2>&1; \
 		status=$$?; echo "equivalence of $(PNR_UNIT): exit $$status" | tee $(PNR_EQ_DIR)/result.txt; \
 		exit $$status

@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """Read the layout reports of one unit and fail unless every sign-off figure is there and met.
 
-Usage: pnr_check.py UNIT REPORTS_DIR LOGS_DIR SYNTH_LOG
+Usage: pnr_check.py UNIT REPORTS_DIR LOGS_DIR SYNTH_SUMMARY
 """
 
 import re
@@ -12,8 +12,8 @@ KINDS = ("setup", "hold")
 SIGNOFF_KEYS = ("unrouted_nets", "cells", "macros", "area_um2", "die_um2")
 DRC_LINE = re.compile(r"^(violation type:|srcs:|bbox = |congestion information:|cells:|nets:)")
 ROUTE_COUNT = re.compile(r"\[INFO DRT-0199\]\s+Number of violations = (\d+)\.")
-SYNTH_SUMMARY = re.compile(r"\[FLOW-040\] (\d+) cells, (\d+) of them registers, area ([0-9.]+); "
-                           r"the clock of (\d+) ps is (?:met with (-?\d+) ps to spare|missed by (\d+) ps)")
+SYNTH_SUMMARY = re.compile(r"^synthesis: (\d+) cells, (\d+) registers, area ([0-9.]+) um2, "
+                           r"clock (\d+) ps, slack (-?\d+) ps$")
 
 
 class ReportError(Exception):
@@ -91,18 +91,17 @@ def read_synth(path):
     if not summaries:
         raise ReportError(f"{path}: no synthesis summary")
     match = summaries[-1]
-    spare = int(match.group(5)) if match.group(5) is not None else -int(match.group(6))
     return {"cells": int(match.group(1)), "registers": int(match.group(2)),
-            "area_um2": float(match.group(3)), "slack_ps": spare}
+            "area_um2": float(match.group(3)), "slack_ps": int(match.group(5))}
 
 
 def main(argv):
     if len(argv) != 5:
         print(__doc__.strip().splitlines()[-1], file=sys.stderr)
         return 2
-    unit, reports, logs, synth_log = argv[1:]
+    unit, reports, logs, synth_summary = argv[1:]
     try:
-        synth = read_synth(synth_log)
+        synth = read_synth(synth_summary)
         slack, values = read_signoff(f"{reports}/6_signoff.rpt")
         drc = read_drc(f"{reports}/5_route_drc.rpt", f"{logs}/5_2_route.log")
     except ReportError as error:
@@ -116,6 +115,10 @@ def main(argv):
     for corner in CORNERS:
         print(f"{unit}: {corner} setup {slack[('setup', corner)]:.1f} ps, hold {slack[('hold', corner)]:.1f} ps")
     print(f"{unit}: {drc} router DRC violations, {values['unrouted_nets']:.0f} unrouted nets")
+    print(f"{unit}: figures cells {values['cells']:.0f} area_um2 {values['area_um2']:.1f} "
+          f"WC_set {slack[('setup', 'WC')]:.1f} WC_hld {slack[('hold', 'WC')]:.1f} "
+          f"BC_set {slack[('setup', 'BC')]:.1f} BC_hld {slack[('hold', 'BC')]:.1f} "
+          f"drc {drc} unr {values['unrouted_nets']:.0f}")
 
     faults = [f"{kind} slack {slack[(kind, corner)]:.1f} ps at {corner}"
               for (kind, corner) in sorted(slack) if slack[(kind, corner)] < 0]
