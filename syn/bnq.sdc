@@ -1,6 +1,13 @@
 # CLOCK
+# A unit without a clock port (the combinational bnq_mlp_count) gets a virtual clock of the same
+# period, so that the port delays below time it from its inputs to its outputs.
 set clock_period 2500
-create_clock -name clk -period $clock_period [get_ports clk]
+set clock_ports [get_ports -quiet clk]
+if {[llength $clock_ports] > 0} {
+  create_clock -name clk -period $clock_period $clock_ports
+} else {
+  create_clock -name clk -period $clock_period
+}
 set_clock_uncertainty 50 [get_clocks clk]
 
 # INPUTS

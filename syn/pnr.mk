@@ -33,9 +33,14 @@ PNR_HOLD_MARGIN_bnq_adapt := 10
 # the repair's global-route estimate and the routed layout, so 10 ps is not enough.
 PNR_HOLD_MARGIN_bnq_tc_cap := 25
 
+# A unit without a clock port is timed from its inputs to its outputs against a virtual clock of the
+# SDC's period, and its equivalence job names no clock.
+PNR_UNCLOCKED := bnq_mlp_count
+
 PNR_UTILIZATION := $(or $(PNR_UTILIZATION_$(PNR_UNIT)),40)
 PNR_MACRO_HALO := $(or $(PNR_MACRO_HALO_$(PNR_UNIT)),2 2)
 PNR_HOLD_MARGIN := $(or $(PNR_HOLD_MARGIN_$(PNR_UNIT)),0)
+PNR_CLOCK := $(if $(filter $(PNR_UNIT),$(PNR_UNCLOCKED)),,clk)
 
 PNR_CONFIG := syn/config.mk
 PNR_WORK = $(abspath $(BUILD))/pnr/$(PNR_NAME)
@@ -87,7 +92,7 @@ pnr-eq:
 	$(call EQ_REF,$(PNR_UNIT),$(PNR_FILES),$(PNR_EQ_DIR)/in/ref.v,$(PNR_PARAMS)) > $(PNR_EQ_DIR)/ref.log 2>&1
 	cp $(PNR_RESULTS)/6_final.v $(PNR_EQ_DIR)/in/net.v
 	cp -r $(PNR_SYNTH_DIR)/stages $(PNR_EQ_DIR)/in/stages
-	$(call EQ_JOB,$(PNR_UNIT),$(PNR_EQ_DIR),clk)
+	$(call EQ_JOB,$(PNR_UNIT),$(PNR_EQ_DIR),$(PNR_CLOCK))
 	$(call EQ_RUN,$(PNR_EQ_DIR)) > $(PNR_EQ_DIR)/eq.log 2>&1; \
 		status=$$?; echo "equivalence of $(PNR_UNIT): exit $$status" | tee $(PNR_EQ_DIR)/result.txt; \
 		exit $$status
