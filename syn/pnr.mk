@@ -9,7 +9,10 @@ PNR_FILES ?= $(TEST_CHIP_F)
 PNR_PARAMS ?=
 PNR_EMPTY :=
 PNR_SPACE := $(PNR_EMPTY) $(PNR_EMPTY)
-PNR_NAME = $(PNR_UNIT)$(subst $(PNR_SPACE),,$(subst =,,$(addprefix _,$(PNR_PARAMS))))
+PNR_COMMA := ,
+# $(call pnr_name,unit,parameters) names the folder of one layout.
+pnr_name = $(1)$(subst $(PNR_SPACE),,$(subst =,,$(addprefix _,$(2))))
+PNR_NAME = $(call pnr_name,$(PNR_UNIT),$(PNR_PARAMS))
 
 # A unit of a few cells gets a lower utilization, because the taps take most of a tiny core. A unit
 # with far more ports than cells gets one that leaves room for its pins on the die edge (bnq_mlp_tile
@@ -97,23 +100,100 @@ pnr-eq:
 		status=$$?; echo "equivalence of $(PNR_UNIT): exit $$status" | tee $(PNR_EQ_DIR)/result.txt; \
 		exit $$status
 
-# EVERY UNIT
-# The units of both builds, one layout at a time, smallest first. syn/pnr_units.txt gives the size
-# at which each is laid out. A failing unit does not stop the others, and the summary lists each.
-PNR_UNITS ?= bnq_rst_sync bnq_rst_drain bnq_tc_ctrl bnq_wmem bnq_tc_play bnq_mon bnq_tc_axi \
-	bnq_mon_snap bnq_mon_est bnq_csr bnq_tc_cap bnq_out bnq_in
+# UNIT TABLE
+# One row per layout: the unit, then its parameters as NAME=VALUE, joined by commas. The rows follow
+# the table of syn/pnr_units.txt, which gives the size of each and its reason.
+PNR_ROWS := \
+	bnq_rst_sync \
+	bnq_rst_drain \
+	bnq_tc_ctrl \
+	bnq_wmem \
+	bnq_tc_play \
+	bnq_tc_axi \
+	bnq_mon_snap \
+	bnq_mon_est \
+	bnq_csr \
+	bnq_tc_cap \
+	bnq_out \
+	bnq_mon \
+	bnq_in \
+	bnq_mimo,LANES=1,TAPS=5 \
+	bnq_mimo_lane,TAPS=8 \
+	bnq_adapt,TAPS=1 \
+	bnq_adapt_queue \
+	bnq_adapt_switch \
+	bnq_adapt_err \
+	bnq_adapt_sing \
+	bnq_adapt_tap,TAPS=9 \
+	bnq_adapt_grad,TAPS=5 \
+	bnq_cpr,PHASES=8,LANES=1 \
+	bnq_cpr_angle \
+	bnq_cpr_fd \
+	bnq_cpr_fd,DECISION_AIDED=1 \
+	bnq_cpr_nco \
+	bnq_cpr_out \
+	bnq_cpr_metric,PHASES=44 \
+	bnq_cpr_bps,PHASES=13,LANES=1 \
+	bnq_mlp,TILES=5 \
+	bnq_mlp,TILES=6 \
+	bnq_mlp_count \
+	bnq_mlp_post \
+	bnq_mlp_tile,TILE=0 \
+	bnq_mlp_tile,TILE=3 \
+	bnq_mlp_tile,TILE=4 \
+	bnq_mlp_tile,TILE=6 \
+	bnq_mlp_tile,TILE=13 \
+	bnq_mlp_tile,TILE=23 \
+	bnq_mlp_tile,TILE=32 \
+	bnq_mlp_tile,TILE=41 \
+	bnq_mlp_tile,TILE=52 \
+	bnq_mlp_tile,TILE=67 \
+	bnq_mlp_tile,TILE=89 \
+	bnq_mlp_tile,TILE=95 \
+	bnq_mlp_window \
+	bnq_mlp_array,TILES=6 \
+	bnq_mlp_array,TILES=7
 
-.PHONY: pnr-all
+# $(call pnr_row_unit,row) and $(call pnr_row_params,row)
+pnr_row_words = $(subst $(PNR_COMMA), ,$(1))
+pnr_row_unit = $(firstword $(call pnr_row_words,$(1)))
+pnr_row_params = $(wordlist 2,$(words $(call pnr_row_words,$(1))),$(call pnr_row_words,$(1)))
+PNR_TABLE_UNITS := $(sort $(foreach row,$(PNR_ROWS),$(call pnr_row_unit,$(row))))
+
+# EVERY ROW
+# make pnr-all lays out every row of the table, or with PNR_ONLY the rows of the units named there,
+# PNR_JOBS rows at a time. A layout can take several GB, so one runs at a time by default. A failing
+# row does not stop the others, and the summary lists each row with its figures.
+PNR_ONLY ?=
+PNR_JOBS ?= 1
+PNR_ALL_DIR = $(BUILD)/pnr-all
+PNR_SELECTED = $(if $(strip $(PNR_ONLY)),$(foreach row,$(PNR_ROWS),$(if $(filter $(call pnr_row_unit,$(row)),$(PNR_ONLY)),$(row))),$(PNR_ROWS))
+PNR_INDEXES = $(shell seq $(words $(PNR_SELECTED)))
+
+.PHONY: pnr-all pnr-rows
 pnr-all:
-	@mkdir -p $(BUILD)/pnr
-	@rm -f $(BUILD)/pnr/summary.txt
-	@status=0; \
-	for unit in $(PNR_UNITS); do \
-		if $(MAKE) --no-print-directory pnr PNR_UNIT=$$unit > $(BUILD)/pnr/$$unit.log 2>&1; then \
-			echo "pass $$unit" | tee -a $(BUILD)/pnr/summary.txt; \
-		else \
-			echo "FAIL $$unit" | tee -a $(BUILD)/pnr/summary.txt; status=1; \
-		fi; \
-	done; \
-	exit $$status
+	@test -z "$(filter-out $(PNR_TABLE_UNITS),$(PNR_ONLY))" || \
+		{ echo "PNR_ONLY names units outside the unit table: $(filter-out $(PNR_TABLE_UNITS),$(PNR_ONLY))"; exit 1; }
+	@test -n "$(strip $(PNR_SELECTED))" || { echo "no row of the unit table is selected"; exit 1; }
+	@rm -rf $(PNR_ALL_DIR) && mkdir -p $(PNR_ALL_DIR)
+	@$(MAKE) --no-print-directory -j$(PNR_JOBS) $(addprefix pnr-row-,$(PNR_INDEXES))
+	@python3 syn/pnr_summary.py $(PNR_ALL_DIR) $(abspath $(BUILD))/pnr $(words $(PNR_ROWS)) \
+		$(words $(PNR_SELECTED)) $(PNR_JOBS) $(PNR_ONLY) | tee $(PNR_ALL_DIR)/summary.txt; exit $${PIPESTATUS[0]}
+
+# The rows that pnr-all would lay out, with their folders.
+pnr-rows:
+	@$(foreach row,$(PNR_SELECTED),echo "$(call pnr_name,$(call pnr_row_unit,$(row)),$(call pnr_row_params,$(row)))";)
+
+# One row, by its place in the selection. Its own layouts run one step at a time, whatever PNR_JOBS
+# is, and the row records the exit status of make pnr for the summary.
+pnr_row = $(word $*,$(PNR_SELECTED))
+pnr_row_name = $(call pnr_name,$(call pnr_row_unit,$(pnr_row)),$(call pnr_row_params,$(pnr_row)))
+pnr-row-%:
+	@rm -rf $(abspath $(BUILD))/pnr/$(pnr_row_name)
+	@echo "layout $(pnr_row_name)"
+	@$(MAKE) --no-print-directory -j1 pnr PNR_UNIT=$(call pnr_row_unit,$(pnr_row)) \
+		PNR_PARAMS='$(call pnr_row_params,$(pnr_row))' > $(PNR_ALL_DIR)/$(pnr_row_name).log 2>&1; \
+		printf '%s\n' "$$?" "$(pnr_row_name)" "$(call pnr_row_unit,$(pnr_row))" \
+		"$(call pnr_row_params,$(pnr_row))" > $(PNR_ALL_DIR)/$*.row
+
 include dv/gate/gate.mk
