@@ -107,6 +107,7 @@ typedef struct {
   long long *rel; /* leaving cycles of output beats not yet left, negative when late */
   long rel_head, rel_count, rel_cap;
   uint64_t base_sat[SP_N], base_slip[2], base_sing;
+  long long clear_at; /* cycle of the last CNT_CLEAR */
 
   /* settings sets and epoch changes */
   bnq_cfg *cfgs;
@@ -619,6 +620,7 @@ static void model_reset(model_t *m) {
   m->eng.bank_mem = (const uint32_t(*)[512])m->bank;
   m->eng.shape_reg = (const uint32_t(*)[2])m->shape;
   counters_clear(m);
+  m->clear_at = LLONG_MIN;
 }
 
 void *bnq_model_new(void) {
@@ -757,7 +759,10 @@ int bnq_model_apb_write(void *h, long long cycle, int addr_in, int data_in) {
   if (addr == REG_ID || addr == REG_STATUS || addr == REG_LATENCY || addr == REG_VERSION) return 0;
   if (addr == REG_CTRL) {
     uint32_t old = m->ctrl;
-    if (data & 4) counters_clear(m);
+    if (data & 4) {
+      counters_clear(m);
+      m->clear_at = cycle;
+    }
     m->ctrl = data & 0xB;
     if ((data & 2) && !(old & 2)) dp_reset_begin(m, cycle);
     if (data & 8) bnq_mon_snap_write(&m->mon, cycle);
@@ -876,7 +881,9 @@ int bnq_model_apb_read(void *h, long long cycle, int addr_in, int *data) {
       case 7: c = m->cnt_out; break;
       default: c = e->sat[i - 8] - m->base_sat[i - 8]; break;
     }
-    v = cnt_read(c);
+    /* The model's datapath runs ahead of the clock and counts a beat leaving in this cycle at once,
+       so every counter is answered as 0 in the cycle after a clear. */
+    v = cycle == m->clear_at + 1 ? 0 : cnt_read(c);
   } else if (tap_index(addr, REG_TAPS, &f, &k)) {
     v = m->taps[f][k];
   } else if (addr >= REG_BANK && addr < REG_BANK + 0x1000) {

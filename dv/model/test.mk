@@ -1,4 +1,4 @@
-UNIT_TESTS += model_selftest model_stream model_monitor model_regs model_header model_late
+UNIT_TESTS += model_selftest model_stream model_monitor model_regs model_header model_late model_clear model_taps
 
 # The reference model sources, for every testbench that links the model.
 BNQ_MODEL_C := dv/model/bnq_model.c dv/model/bnq_model_arith.c dv/model/bnq_model_front.c \
@@ -47,3 +47,11 @@ model_header:
 # Bursts at the source bound of each mode and one cycle past it, for two BPS windows.
 model_late:
 	$(call model_c_test,$@,dv/model/test/bnq_model_late_test.c)
+
+# CNT_CLEAR against the beats that arrive and leave around it, and the counts of a later stream.
+model_clear:
+	$(call model_c_test,$@,dv/model/test/bnq_model_clear_test.c)
+
+# Taps in force after either reset: those of the settings in force, never uncommitted tap writes.
+model_taps:
+	$(call model_c_test,$@,dv/model/test/bnq_model_taps_test.c)
