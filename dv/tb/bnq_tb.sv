@@ -175,6 +175,7 @@ module bnq_tb;
   longint beats_out;
   longint counted_in;  // since rst_n or CNT_CLEAR
   longint counted_out;
+  bit counts_cleared;  // CNT_CLEAR written in this cycle
   longint last_accept;
 
   bit [159:0] dut_data[$];
@@ -340,6 +341,7 @@ module bnq_tb;
         end
 
         // APB ACCESS
+        counts_cleared = 1'b0;
         if (psel && penable && pready) begin
           int expected;
           int expected_err;
@@ -353,8 +355,8 @@ module bnq_tb;
               dp_reset_on = pwdata[BNQ_CTRL_DP_RESET];
             end
             if (paddr == BNQ_REG_CTRL && pwdata[BNQ_CTRL_CNT_CLEAR] && expected_err == 0) begin
-              counted_in  = 0;
-              counted_out = 0;
+              counted_in = 0;
+              counts_cleared = 1'b1;
             end
           end else begin
             expected = read_expected;
@@ -397,6 +399,9 @@ module bnq_tb;
           counted_out++;
           last_activity = cycle;
         end
+
+        // A beat that leaves in the cycle of the clear is an increment of that cycle and is dropped.
+        if (counts_cleared) counted_out = 0;
         if (model != null) begin
           compare_outputs();
           check_mode_rate(bnq_model_mode_rate(model, cycle));
@@ -1004,5 +1009,7 @@ module bnq_tb;
   `include "bnq_tb_tests_shape.svh"
   `include "bnq_tb_tests_blocks.svh"
   `include "bnq_tb_tests_review.svh"
+  `include "bnq_tb_tests_clear.svh"
+  `include "bnq_tb_tests_taps.svh"
 
 endmodule

@@ -613,6 +613,8 @@ task automatic run_test();
       if (!found) run_shape_test(found);
       if (!found) run_blocks_test(found);
       if (!found) run_review_test(found);
+      if (!found) run_clear_test(found);
+      if (!found) run_taps_test(found);
       if (!found) begin
         fail({"unknown test ", test_name});
         finish_test(0);
