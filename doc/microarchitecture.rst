@@ -1208,8 +1208,14 @@ bnq_mon
 ``bnq_mon`` holds the event and saturation counters and the sub-units
 ``bnq_mon_est`` (quality estimates) and ``bnq_mon_snap`` (snapshot). None of
 them has parameters or memories. Each counter adds its increment at the end of
-the cycle in which the unit raises it, saturates at the top, and clears on
-``csr_cnt_clear``, which wins over an increment in the same cycle.
+the cycle in which the unit raises it and saturates at the top.
+``csr_cnt_clear`` is high in the cycle after the ``CTRL`` write that sets
+``CNT_CLEAR``. In that cycle the counter loads its increment of the same cycle
+in place of the sum, so only the increment of the write cycle is dropped. The
+counters still hold their old values in that cycle, but none is read then. A
+read samples its counter in its first access cycle, which is two cycles after
+the write at the earliest, so it returns the events from the cycle after the
+write on.
 
 ==============================  =============================================
 Counter                         Increment

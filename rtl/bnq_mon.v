@@ -160,19 +160,19 @@ module bnq_mon (
   assign mon_inc[(IDX_SAT+BNQ_SP_OUT)*INC_W+:INC_W] = {{(INC_W - BNQ_SAT_CNT_W) {1'b0}}, out_sat};
 
   // SATURATING COUNTERS
-  // Clear takes priority, so an event in the clear cycle is not counted.
+  // csr_cnt_clear is high in the cycle after the CTRL write, so the counter restarts from 0 with the
+  // increment of that cycle. Only the increment of the write cycle is lost, as the clear requires.
   wire [COUNTER_N*CNT_W-1:0] mon_count;
   genvar index;
   generate
     for (index = 0; index < COUNTER_N; index = index + 1) begin : g_counter
       reg [CNT_W-1:0] count_q;
-      wire [CNT_W:0] count_sum = {1'b0, count_q} +
+      wire [CNT_W-1:0] count_base = csr_cnt_clear ? {CNT_W{1'b0}} : count_q;
+      wire [CNT_W:0] count_sum = {1'b0, count_base} +
           {{(CNT_W + 1 - INC_W) {1'b0}}, mon_inc[index*INC_W+:INC_W]};
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          count_q <= {CNT_W{1'b0}};
-        end else if (csr_cnt_clear) begin
           count_q <= {CNT_W{1'b0}};
         end else if (count_sum[CNT_W]) begin
           count_q <= {CNT_W{1'b1}};

@@ -2,6 +2,8 @@ bind bnq_mon bnq_mon_chk u_chk (
     .clk          (clk),
     .rst_n        (rst_n),
     .csr_cnt_clear(csr_cnt_clear),
+    .mon_inc      (mon_inc),
+    .mon_count    (mon_count),
     .mon_cnt_rdata(mon_cnt_rdata),
     .csr_mon_addr (csr_mon_addr),
     .cpr_valid    (cpr_valid),

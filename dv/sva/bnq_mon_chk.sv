@@ -2,6 +2,8 @@ module bnq_mon_chk (
     clk,
     rst_n,
     csr_cnt_clear,
+    mon_inc,
+    mon_count,
     mon_cnt_rdata,
     csr_mon_addr,
     cpr_valid,
@@ -13,9 +15,14 @@ module bnq_mon_chk (
 
   `include "bnq_defs.vh"
 
+  localparam INC_W = BNQ_HID_CNT_W + 1;
+  localparam COUNTER_N = 8 + BNQ_SP_N;
+
   input logic clk;
   input logic rst_n;
   input logic csr_cnt_clear;
+  input logic [COUNTER_N*INC_W-1:0] mon_inc;
+  input logic [COUNTER_N*32-1:0] mon_count;
   input logic [31:0] mon_cnt_rdata;
   input logic [7:0] csr_mon_addr;
   input logic cpr_valid;
@@ -46,9 +53,22 @@ module bnq_mon_chk (
   ))
   else $error("bnq_mon: counter at word %0d went down", csr_mon_addr);
 
+  // CLEAR
+  // The counters keep their old values in the cycle of csr_cnt_clear. No counter is read then,
+  // because the register file still holds the word of the CTRL write.
   a_clear :
-  assert property (@(posedge clk) disable iff (!rst_n) csr_cnt_clear |=> mon_cnt_rdata == 32'd0)
-  else $error("bnq_mon: counter at word %0d not cleared", csr_mon_addr);
+  assert property (@(posedge clk) disable iff (!rst_n) csr_cnt_clear |-> mon_cnt_rdata == 32'd0)
+  else $error("bnq_mon: counter at word %0d read in the clear cycle", csr_mon_addr);
+
+  // The increment of the cycle in which the clear acts is the new count.
+  for (genvar index = 0; index < COUNTER_N; index++) begin : g_clear
+    a_clear_counts_increment :
+    assert property (@(posedge clk) disable iff (!rst_n) csr_cnt_clear |=> mon_count[index*32+:32] ==
+        32'($past(
+        mon_inc[index*INC_W+:INC_W]
+    )))
+    else $error("bnq_mon: counter at word %0d lost the increment of the clear cycle", index);
+  end
 
   // SLIP EVENTS
   a_slip_data_only :
