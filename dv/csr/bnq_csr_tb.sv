@@ -1324,13 +1324,15 @@ module bnq_csr_tb;
     @(negedge clk) {sat[5], sat[6], sat[7]} = '0;
     rd_check(16'h134, 32'hFFFF_FF00 + 189, "CNT_SAT[LOOP] sums the three loop counts");
 
-    // Clear wins over an increment in the same cycle.
+    // An increment in the cycle of the CNT_CLEAR write is dropped, and one in the next cycle counts.
     fork
       wr(16'h004, 32'h4);
       begin
-        wait (csr_cnt_clear === 1'b1);
-        #0.1ns tb_overrun = 1'b1;
+        wait (psel === 1'b1 && penable === 1'b1 && pready === 1'b1);
+        tb_overrun = 1'b1;
         sat[11] = 6'd5;
+        wait (csr_cnt_clear === 1'b1);
+        #0.1ns sat[11] = 6'd3;
         @(posedge clk);
         #0.1ns tb_overrun = 1'b0;
         sat[11] = 6'd0;
@@ -1338,7 +1340,8 @@ module bnq_csr_tb;
     join
     repeat (2) @(negedge clk);
     for (int c = 0; c < 18; c++) begin
-      rd_check(16'h100 + 16'(4 * c), 32'h0, $sformatf("counter %0d after clear", c));
+      want[c] = (c == 0) ? 32'd1 : (c == 17) ? 32'd3 : 32'd0;
+      rd_check(16'h100 + 16'(4 * c), want[c], $sformatf("counter %0d after clear", c));
     end
     clear_err();
   endtask
