@@ -167,13 +167,14 @@ module bnq_mon (
   generate
     for (index = 0; index < COUNTER_N; index = index + 1) begin : g_counter
       reg [CNT_W-1:0] count_q;
-      wire [CNT_W-1:0] count_base = csr_cnt_clear ? {CNT_W{1'b0}} : count_q;
-      wire [CNT_W:0] count_sum = {1'b0, count_base} +
-          {{(CNT_W + 1 - INC_W) {1'b0}}, mon_inc[index*INC_W+:INC_W]};
+      wire [INC_W-1:0] count_inc = mon_inc[index*INC_W+:INC_W];
+      wire [CNT_W:0] count_sum = {1'b0, count_q} + {{(CNT_W + 1 - INC_W) {1'b0}}, count_inc};
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           count_q <= {CNT_W{1'b0}};
+        end else if (csr_cnt_clear) begin
+          count_q <= {{(CNT_W - INC_W) {1'b0}}, count_inc};
         end else if (count_sum[CNT_W]) begin
           count_q <= {CNT_W{1'b1}};
         end else begin
