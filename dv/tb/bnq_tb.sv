@@ -484,6 +484,7 @@ module bnq_tb;
   int switch_mode;
   longint switch_after;
   int switch_shift;  // added to the gap before the landing frame start
+  int tlast_gap;  // least idle cycles before the tlast beat of stream_frames
   bit stream_stop;
   bit stream_busy;
   int frames_sent;
@@ -567,6 +568,7 @@ module bnq_tb;
           gap = mode_gap(src_mode) + switch_shift;
           if (gap < 0) gap = 0;
         end
+        if (ending && b == frame_len - 1 && gap < tlast_gap) gap = tlast_gap;
         if (gap > 0) idle(gap);
         send_beat(b == 0, ending && b == frame_len - 1);
         if (landing) begin
@@ -981,6 +983,7 @@ module bnq_tb;
     frame_len = 64;
     gap_kind = GapRandom;
     slow_gap = 40;
+    tlast_gap = 0;
     apb_idle_max = 3;
     src_mode = BNQ_RATE_4;
     model = bnq_model_new();

@@ -4,11 +4,13 @@
 longint clear_watch_from = -1;
 longint clear_in_cycles[$];
 longint clear_out_cycles[$];
+int clear_tlast_out;
 
 always @(negedge clk)
   if (rst_n === 1'b1 && clear_watch_from >= 0 && cycle >= clear_watch_from) begin
     if (s_axis_tvalid && s_axis_tready) clear_in_cycles.push_back(cycle);
     if (m_axis_tvalid) clear_out_cycles.push_back(cycle);
+    if (m_axis_tvalid && m_axis_tlast) clear_tlast_out++;
   end
 
 function automatic int events_in(ref longint cycles[$], input longint at);
@@ -25,6 +27,14 @@ task automatic clear_counters(output longint c);
   apb_write(BNQ_REG_CTRL, (1 << BNQ_CTRL_ENABLE) | (1 << BNQ_CTRL_CNT_CLEAR));
   apb_idle_max = idle_max;
   c = apb_cycle;
+endtask
+
+// A stream whose tlast was dropped stays open, and its last beats wait in
+// the windows for beats that never come.
+task automatic expect_streams_ended(input int streams, input string part);
+  if (clear_tlast_out != streams)
+    fail($sformatf("%s: %0d output beats carried tlast, expected %0d, so beats are still in flight",
+                   part, clear_tlast_out, streams));
 endtask
 
 // Counters whose events the model places in the cycle of the port event,
@@ -121,6 +131,9 @@ task automatic test_clear_moved(input int mode);
   start_engine(s);
   gap_kind = GapFast;
   frame_len = 64;
+  // A tlast dropped by an overrun would leave the stream open with its last
+  // beats in flight, so in modes 2 and 1 the tlast beat waits for an empty input.
+  tlast_gap = mode == BNQ_RATE_4 ? 0 : 2 << mode;
   clear_watch_from = cycle;
   fork
     stream_frames(4);
@@ -139,6 +152,7 @@ task automatic test_clear_moved(input int mode);
     for (longint at = c; at <= c + 1; at++)
       if (events_in(clear_in_cycles, at) != 1 || events_in(clear_out_cycles, at) != 1)
         fail($sformatf("no input and output beat in cycle %0d next to the clear", at));
+  expect_streams_ended(1, "clear in the stream");
   compare_port_counters("clear in the stream");
 
   // counted in cycles that the specification leaves open, so shown only
@@ -152,6 +166,7 @@ task automatic test_clear_moved(input int mode);
   clear_counters(c);
   stream_frames(2);
   check_quiescent();
+  expect_streams_ended(2, "clear with nothing in flight");
   expect_counter(BNQ_REG_CNT_SAT + 4 * BNQ_SP_AGC, "CNT_SAT[AGC]", 1'b1);
   expect_counter(BNQ_REG_CNT_SAT + 4 * BNQ_SP_MIMO, "CNT_SAT[MIMO]", 1'b1);
   apb_read(BNQ_REG_CNT_SLIP_X, -1, value);
