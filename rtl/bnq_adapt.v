@@ -6,7 +6,8 @@ module bnq_adapt #(
     rst_n,
     csr_cfg0,
     csr_cfg1,
-    csr_taps,
+    csr_taps0,
+    csr_taps1,
     mimo_take,
     mimo_take_tag,
     mimo_regr,
@@ -29,7 +30,8 @@ module bnq_adapt #(
   input wire rst_n;
   input wire [BNQ_CFG_W-1:0] csr_cfg0;
   input wire [BNQ_CFG_W-1:0] csr_cfg1;
-  input wire [BNQ_TAPS_W-1:0] csr_taps;
+  input wire [BNQ_TAPS_W-1:0] csr_taps0;
+  input wire [BNQ_TAPS_W-1:0] csr_taps1;
   input wire mimo_take;
   input wire [BNQ_TAG_W-1:0] mimo_take_tag;
   input wire [BNQ_REGR_W-1:0] mimo_regr;
@@ -105,7 +107,7 @@ module bnq_adapt #(
                                                            : csr_cfg0[BNQ_CFG_RESTART];
 
   // TAKE SIDE SCHEDULE
-  // The first data slot after a reset starts an epoch and loads the taps whatever its tag says.
+  // The first data slot after a reset starts an epoch and loads the taps of its set whatever RESTART says.
   reg adapt_loaded_q;
   reg [ADAPT_OFF_W-1:0] adapt_take_off_q;
   reg [ADAPT_GEN_W-1:0] adapt_take_gen_q;
@@ -156,7 +158,7 @@ module bnq_adapt #(
   // TAPS BUILT
   // A build of fewer taps keeps the middle taps of each filter. The taps left out read as zero, as
   // they do when EQ.NTAPS leaves them out.
-  wire [ADAPT_TAPS_W-1:0] adapt_csr_taps;
+  wire [ADAPT_TAPS_W-1:0] adapt_set_taps;  // taps of the taken slot's settings set
   wire [ADAPT_TAPS_W-1:0] adapt_cur_taps;
   wire [  BNQ_TAPS_W-1:0] adapt_sing_taps;
   wire [ADAPT_REGR_W-1:0] adapt_take_regr;
@@ -169,7 +171,8 @@ module bnq_adapt #(
       localparam ADAPT_REAL = ((full_i / (2 * BNQ_NTAPS)) * TAPS + ADAPT_FULL_K - ADAPT_TAP_FIRST) * 2 + full_i % 2;
 
       if (ADAPT_BUILT) begin : g_built
-        assign adapt_csr_taps[ADAPT_REAL*BNQ_TAP_W+:BNQ_TAP_W] = csr_taps[full_i*BNQ_TAP_W+:BNQ_TAP_W];
+        assign adapt_set_taps[ADAPT_REAL*BNQ_TAP_W+:BNQ_TAP_W] = mimo_take_tag[BNQ_TAG_EPOCH]
+            ? csr_taps1[full_i*BNQ_TAP_W+:BNQ_TAP_W] : csr_taps0[full_i*BNQ_TAP_W+:BNQ_TAP_W];
         assign adapt_taps[full_i*BNQ_TAP_W+:BNQ_TAP_W] = adapt_live_q[ADAPT_REAL][BNQ_TACC_W-1:BNQ_TACC_FRAC];
         assign adapt_sing_taps[full_i*BNQ_TAP_W+:BNQ_TAP_W] = adapt_cur_taps[ADAPT_REAL*BNQ_TAP_W+:BNQ_TAP_W];
       end else begin : g_left_out
@@ -197,7 +200,7 @@ module bnq_adapt #(
           adapt_live_q[real_i] <= {BNQ_TACC_W{1'b0}};
         end else if (adapt_take_load) begin
           adapt_live_q[real_i] <= adapt_used
-              ? {adapt_csr_taps[real_i*BNQ_TAP_W+:BNQ_TAP_W], {BNQ_TACC_FRAC{1'b0}}} : {BNQ_TACC_W{1'b0}};
+              ? {adapt_set_taps[real_i*BNQ_TAP_W+:BNQ_TAP_W], {BNQ_TACC_FRAC{1'b0}}} : {BNQ_TACC_W{1'b0}};
         end else if (adapt_take_apply) begin
           adapt_live_q[real_i] <= adapt_pend[real_i*BNQ_TACC_W+:BNQ_TACC_W];
         end

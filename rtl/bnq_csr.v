@@ -15,7 +15,8 @@ module bnq_csr (
     csr_cfg1,
     csr_shape0,
     csr_shape1,
-    csr_taps,
+    csr_taps0,
+    csr_taps1,
     csr_enable,
     csr_input_open_next,
     csr_dp_rst_n,
@@ -75,7 +76,8 @@ module bnq_csr (
   output wire [BNQ_CFG_W-1:0] csr_cfg1;
   output wire [BNQ_SHP_W-1:0] csr_shape0;
   output wire [BNQ_SHP_W-1:0] csr_shape1;
-  output wire [BNQ_TAPS_W-1:0] csr_taps;
+  output wire [BNQ_TAPS_W-1:0] csr_taps0;
+  output wire [BNQ_TAPS_W-1:0] csr_taps1;
   output wire csr_enable;
   output wire csr_input_open_next;  // ENABLE set and DP_RESET clear in the next cycle
   output wire csr_dp_rst_n;
@@ -182,9 +184,10 @@ module bnq_csr (
       .csr_tap_rdata         (csr_tap_rdata),
       .csr_shape0            (csr_shape0),
       .csr_shape1            (csr_shape1),
-      .csr_taps              (csr_taps),
       .csr_cfg0              (csr_cfg0),
       .csr_cfg1              (csr_cfg1),
+      .csr_taps0             (csr_taps0),
+      .csr_taps1             (csr_taps1),
       .csr_accept            (csr_accept),
       .csr_ctrl_enable_q     (csr_enable),
       .csr_ctrl_dp_reset_q   (csr_ctrl_dp_reset_q),

@@ -1,4 +1,4 @@
-// Control, shadow settings, bank shapes, shadow taps and error registers of the register file.
+// Control, shadow registers, settings sets and error registers of the register file.
 module bnq_csr_regs (
     clk,
     rst_n,
@@ -11,9 +11,10 @@ module bnq_csr_regs (
     csr_tap_rdata,
     csr_shape0,
     csr_shape1,
-    csr_taps,
     csr_cfg0,
     csr_cfg1,
+    csr_taps0,
+    csr_taps1,
     csr_accept,
     csr_ctrl_enable_q,
     csr_ctrl_dp_reset_q,
@@ -59,14 +60,15 @@ module bnq_csr_regs (
   output reg [31:0] csr_local_rdata;
   output wire [31:0] csr_tap_rdata;
 
-  // SHAPES AND TAPS
+  // SHAPES
   output wire [BNQ_SHP_W-1:0] csr_shape0;
   output wire [BNQ_SHP_W-1:0] csr_shape1;
-  output wire [BNQ_TAPS_W-1:0] csr_taps;
 
   // SETTINGS SETS
   output reg [BNQ_CFG_W-1:0] csr_cfg0;
   output reg [BNQ_CFG_W-1:0] csr_cfg1;
+  output reg [BNQ_TAPS_W-1:0] csr_taps0;
+  output reg [BNQ_TAPS_W-1:0] csr_taps1;
   input wire csr_accept;
 
   // CONTROL
@@ -139,7 +141,10 @@ module bnq_csr_regs (
   localparam [31:0] RESET_OUTP = 32'h0000_0002;  // SHIFT 2
 
   localparam TAP_REG_W = 2 * BNQ_TAP_W;
-  localparam [BNQ_TAP_W-1:0] TAP_UNITY = 12'd1024;
+  localparam [BNQ_TAPS_W-1:0] TAP_UNITY = 1024;
+  localparam [BNQ_TAPS_W-1:0] RESET_TAPS =  // unity center tap I of XX and YY
+      (TAP_UNITY << (2 * BNQ_TAP_CENTER * BNQ_TAP_W)) |
+      (TAP_UNITY << (2 * (3 * BNQ_NTAPS + BNQ_TAP_CENTER) * BNQ_TAP_W));
   localparam [WORD_W-1:0] WORD_SHAPE0_B0 = BNQ_REG_SHAPE0[15:2];
   localparam [WORD_W-1:0] WORD_SHAPE1_B0 = BNQ_REG_SHAPE1[15:2];
   localparam [WORD_W-1:0] WORD_SHAPE0_B1 = WORD_SHAPE0_B0 + BNQ_REG_SHAPE_STRIDE[15:2];
@@ -364,6 +369,7 @@ module bnq_csr_regs (
   assign csr_shape1 = shape_pack(csr_shape0_words[32+:32], csr_shape1_words[32+:32]);
 
   // SHADOW TAPS
+  wire [BNQ_TAPS_W-1:0] csr_tap_shadow;
   wire [64*32-1:0] csr_tap_words;
   genvar filter;
   genvar tap;
@@ -371,9 +377,7 @@ module bnq_csr_regs (
     for (filter = 0; filter < 4; filter = filter + 1) begin : g_filter
       for (tap = 0; tap < 16; tap = tap + 1) begin : g_tap
         if (tap < BNQ_NTAPS) begin : g_reg
-          localparam [TAP_REG_W-1:0] TAP_RESET =
-              ((filter == 0 || filter == 3) && tap == BNQ_TAP_CENTER) ?
-              {{BNQ_TAP_W{1'b0}}, TAP_UNITY} : {TAP_REG_W{1'b0}};
+          localparam [TAP_REG_W-1:0] TAP_RESET = RESET_TAPS[((15*filter+tap)*2)*BNQ_TAP_W+:TAP_REG_W];
           localparam [5:0] TAP_WORD = 16 * filter + tap;
           reg [TAP_REG_W-1:0] tap_q;  // Q above I
 
@@ -385,7 +389,7 @@ module bnq_csr_regs (
             end
           end
 
-          assign csr_taps[((15*filter+tap)*2)*BNQ_TAP_W+:TAP_REG_W] = tap_q;
+          assign csr_tap_shadow[((15*filter+tap)*2)*BNQ_TAP_W+:TAP_REG_W] = tap_q;
           assign csr_tap_words[(16*filter+tap)*32+:32] = {
             4'd0, tap_q[BNQ_TAP_W+:BNQ_TAP_W], 4'd0, tap_q[0+:BNQ_TAP_W]
           };
@@ -420,7 +424,9 @@ module bnq_csr_regs (
   );
 
   // SETTINGS SETS
-  // An accepted commit writes the set of the other parity, which no slot in the engine uses.
+  // An accepted commit writes the set of the other parity, which no slot in the engine uses. The taps
+  // are part of the set, so a load after either reset takes the taps of its epoch and not shadow taps
+  // written since.
   wire [BNQ_CFG_W-1:0] csr_cfg_shadow = cfg_pack(
       csr_mode_q,
       csr_agc_q,
@@ -438,14 +444,18 @@ module bnq_csr_regs (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      csr_cfg0 <= RESET_CFG;
-      csr_cfg1 <= RESET_CFG;
+      csr_cfg0  <= RESET_CFG;
+      csr_cfg1  <= RESET_CFG;
+      csr_taps0 <= RESET_TAPS;
+      csr_taps1 <= RESET_TAPS;
     end else begin
       if (csr_accept && csr_epoch) begin
-        csr_cfg0 <= csr_cfg_shadow;
+        csr_cfg0  <= csr_cfg_shadow;
+        csr_taps0 <= csr_tap_shadow;
       end
       if (csr_accept && !csr_epoch) begin
-        csr_cfg1 <= csr_cfg_shadow;
+        csr_cfg1  <= csr_cfg_shadow;
+        csr_taps1 <= csr_tap_shadow;
       end
     end
   end

@@ -41,7 +41,8 @@ module bnq_top (
   wire [BNQ_CFG_W-1:0] csr_cfg1;
   wire [BNQ_SHP_W-1:0] csr_shape0;
   wire [BNQ_SHP_W-1:0] csr_shape1;
-  wire [BNQ_TAPS_W-1:0] csr_taps;
+  wire [BNQ_TAPS_W-1:0] csr_taps0;
+  wire [BNQ_TAPS_W-1:0] csr_taps1;
   wire csr_input_open_next;
   wire csr_epoch;
   wire csr_land_ok;
@@ -172,7 +173,8 @@ module bnq_top (
       .csr_cfg1           (csr_cfg1),
       .csr_shape0         (csr_shape0),
       .csr_shape1         (csr_shape1),
-      .csr_taps           (csr_taps),
+      .csr_taps0          (csr_taps0),
+      .csr_taps1          (csr_taps1),
       .csr_enable         (),
       .csr_input_open_next(csr_input_open_next),
       .csr_dp_rst_n       (dp_rst_n),
@@ -273,7 +275,8 @@ module bnq_top (
       .rst_n         (drain_dp_rst_n),
       .csr_cfg0      (csr_cfg0),
       .csr_cfg1      (csr_cfg1),
-      .csr_taps      (csr_taps),
+      .csr_taps0     (csr_taps0),
+      .csr_taps1     (csr_taps1),
       .mimo_take     (mimo_take),
       .mimo_take_tag (mimo_take_tag),
       .mimo_regr     (mimo_regr),

@@ -53,7 +53,8 @@ module bnq_adapt_tb;
   logic rst_n;
   logic [BNQ_CFG_W-1:0] csr_cfg0;
   logic [BNQ_CFG_W-1:0] csr_cfg1;
-  logic [BNQ_TAPS_W-1:0] csr_taps;
+  logic [BNQ_TAPS_W-1:0] csr_taps0;
+  logic [BNQ_TAPS_W-1:0] csr_taps1;
   logic in_valid;
   logic [BNQ_TAG_W-1:0] in_tag;
   logic [BNQ_IN_DATA_W-1:0] in_data;
@@ -96,7 +97,8 @@ module bnq_adapt_tb;
       .rst_n         (rst_n),
       .csr_cfg0      (csr_cfg0),
       .csr_cfg1      (csr_cfg1),
-      .csr_taps      (csr_taps),
+      .csr_taps0     (csr_taps0),
+      .csr_taps1     (csr_taps1),
       .mimo_take     (mimo_take),
       .mimo_take_tag (mimo_take_tag),
       .mimo_regr     (mimo_regr),
@@ -489,9 +491,13 @@ module bnq_adapt_tb;
         taps_reg[(3*15+7)*2]   = -2048;
         taps_reg[(3*15+6)*2+1] = 300;
       end
-      csr_taps = pack_taps(taps_reg);
-      if (epoch) csr_cfg1 = cfg;
-      else csr_cfg0 = cfg;
+      if (epoch) begin
+        csr_cfg1  = cfg;
+        csr_taps1 = pack_taps(taps_reg);
+      end else begin
+        csr_cfg0  = cfg;
+        csr_taps0 = pack_taps(taps_reg);
+      end
       bnq_adapt_ref_cfg(ref_h, epoch, cfg, taps_reg);
       theta = (idx >= FirstDd) ? 0.05 * (idx - FirstDd + 1) : 0.15 + 0.1 * idx;
       phase = (idx >= FirstDd) ? 0.0 : 0.3 * idx;  // the stand-in DD reference has no phase recovery
@@ -587,9 +593,13 @@ module bnq_adapt_tb;
         taps_reg[(0*15+7)*2] = 1024;
         taps_reg[(3*15+7)*2] = 1024;
       end
-      csr_taps = pack_taps(taps_reg);
-      if (epoch) csr_cfg1 = cfg;
-      else csr_cfg0 = cfg;
+      if (epoch) begin
+        csr_cfg1  = cfg;
+        csr_taps1 = pack_taps(taps_reg);
+      end else begin
+        csr_cfg0  = cfg;
+        csr_taps0 = pack_taps(taps_reg);
+      end
       bnq_adapt_ref_cfg(ref_h, epoch, cfg, taps_reg);
       theta = 0.05 * (idx + 1);
       phase = (idx % 2 == 0) ? 0.0 : 0.4;
@@ -675,7 +685,9 @@ module bnq_adapt_tb;
     for (int i = 0; i < 120; i++) taps_reg[i] = 0;
     taps_reg[(0*15+7)*2] = 1024;
     taps_reg[(3*15+7)*2] = 1024;
-    csr_taps = pack_taps(taps_reg);
+    // Set 1 differs from the reset taps until its first epoch, so a load from the wrong set shows.
+    csr_taps0 = pack_taps(taps_reg);
+    csr_taps1 = ~csr_taps0;
     csr_cfg0 = '0;
     csr_cfg1 = '0;
     epoch = 1;

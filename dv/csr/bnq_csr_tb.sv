@@ -41,7 +41,8 @@ module bnq_csr_tb;
   logic [BNQ_CFG_W-1:0] csr_cfg1;
   logic [BNQ_SHP_W-1:0] csr_shape0;
   logic [BNQ_SHP_W-1:0] csr_shape1;
-  logic [BNQ_TAPS_W-1:0] csr_taps;
+  logic [BNQ_TAPS_W-1:0] csr_taps0;
+  logic [BNQ_TAPS_W-1:0] csr_taps1;
   logic csr_enable;
   logic csr_dp_rst_n;
   logic drain_hold;
@@ -130,7 +131,8 @@ module bnq_csr_tb;
       .csr_cfg1      (csr_cfg1),
       .csr_shape0    (csr_shape0),
       .csr_shape1    (csr_shape1),
-      .csr_taps      (csr_taps),
+      .csr_taps0     (csr_taps0),
+      .csr_taps1     (csr_taps1),
       .csr_enable    (csr_enable),
       .csr_dp_rst_n  (csr_dp_rst_n),
       .drain_hold    (drain_hold),
@@ -899,22 +901,42 @@ module bnq_csr_tb;
     logic [31:0] data;
     logic [BNQ_CFG_W-1:0] before0;
     logic [BNQ_CFG_W-1:0] before1;
+    logic [BNQ_TAPS_W-1:0] taps_before0;
+    logic [BNQ_TAPS_W-1:0] taps_before1;
+    logic [BNQ_TAPS_W-1:0] taps_want;
+    logic [BNQ_TAPS_W-1:0] taps_got;
+    logic epoch;
     default_shadow();
     write_shadow();
-    // Tap layout on csr_taps
+    // Tap layout on the settings sets
+    taps_before0 = csr_taps0;
+    taps_before1 = csr_taps1;
     for (int f = 0; f < 4; f++) begin
       for (int k = 0; k < 15; k++) begin
         logic [11:0] tap_i = 12'($urandom);
         logic [11:0] tap_q = 12'($urandom);
+        if (f == 0 && k == 14) {tap_q, tap_i} = {12'h123, 12'h456};
         wr(16'h400 + 16'(4 * (16 * f + k)), {4'hF, tap_q, 4'hF, tap_i});
-        check(csr_taps[((15*f+k)*2)*12+:12] === tap_i && csr_taps[((15*f+k)*2+1)*12+:12] === tap_q,
-              $sformatf("csr_taps filter %0d tap %0d", f, k));
+        taps_want[((15*f+k)*2)*12+:24] = {tap_q, tap_i};
         rd_check(16'h400 + 16'(4 * (16 * f + k)), {4'h0, tap_q, 4'h0, tap_i}, "tap readback");
       end
     end
-    wr(16'h438, 32'h0123_0456);
+    check(csr_taps0 === taps_before0 && csr_taps1 === taps_before1,
+          "a shadow tap write changed a set");
+    epoch = csr_epoch;
     commit(1'b0, refused);
     check(refused == 3'b000, "commit for the busy test");
+    taps_got = epoch ? csr_taps0 : csr_taps1;
+    for (int f = 0; f < 4; f++) begin
+      for (int k = 0; k < 15; k++) begin
+        check(taps_got[((15*f+k)*2)*12+:24] === taps_want[((15*f+k)*2)*12+:24], $sformatf(
+              "tap filter %0d tap %0d of the accepted set", f, k));
+      end
+    end
+    check((epoch ? csr_taps1 : csr_taps0) === (epoch ? taps_before1 : taps_before0),
+          "acceptance changed the taps of the current set");
+    taps_before0 = csr_taps0;
+    taps_before1 = csr_taps1;
     rd(16'h00C, data);
     check(data[1:0] == 2'b11, $sformatf("BUSY and PENDING after acceptance, STATUS %h", data));
     clear_err();
@@ -940,6 +962,8 @@ module bnq_csr_tb;
     wr(16'h438, 32'h0777_0777);
     rd_check(16'h438, 32'h0777_0777, "tap writable after BUSY falls");
     check(csr_cfg0 === before0 && csr_cfg1 === before1, "sets stable through the epoch change");
+    check(csr_taps0 === taps_before0 && csr_taps1 === taps_before1,
+          "tap sets changed by the epoch change or a later tap write");
     wr(16'h020, 32'h0);
     // No landing is offered in the acceptance cycle itself.
     fork
@@ -1036,6 +1060,17 @@ module bnq_csr_tb;
     rd_check(16'h010, 32'h0, "no stray errors in the bank test");
   endtask
 
+  // TEST: RESET TAPS
+  // Both sets hold the reset taps after rst_n: unity on the center tap I of XX and YY.
+  task automatic test_reset_taps();
+    logic [BNQ_TAPS_W-1:0] taps_want;
+    taps_want = '0;
+    taps_want[((15*0+7)*2)*12+:12] = 12'd1024;
+    taps_want[((15*3+7)*2)*12+:12] = 12'd1024;
+    check(csr_taps0 === taps_want, "tap set 0 after rst_n");
+    check(csr_taps1 === taps_want, "tap set 1 after rst_n");
+  endtask
+
   // TEST: DATAPATH RESET
   // The engine's first data slot after a reset reports done when the network does not
   // reload. That report ends no change, and the register block must ignore it.
@@ -1047,8 +1082,12 @@ module bnq_csr_tb;
   endtask
 
   task automatic test_dp_reset();
-    logic [ 2:0] refused;
+    logic [2:0] refused;
     logic [31:0] data;
+    logic [BNQ_TAPS_W-1:0] taps_before0;
+    logic [BNQ_TAPS_W-1:0] taps_before1;
+    logic [BNQ_TAPS_W-1:0] taps_got;
+    logic epoch;
     default_shadow();
     write_shadow();
     // The reset takes effect in the cycle after the completing write.
@@ -1102,18 +1141,34 @@ module bnq_csr_tb;
     rd(16'h00C, data);
     check(data[1:0] === 2'b00, "BUSY falls with the reload window");
 
-    // A pending commit stays pending through the reset.
+    // A pending commit stays pending through the reset, and its taps stay in its set.
     shadow[10] = 32'h2;
     write_shadow();
+    wr(16'h45C, 32'h0ABC_0321);
+    epoch = csr_epoch;
     commit(1'b0, refused);
+    taps_before0 = csr_taps0;
+    taps_before1 = csr_taps1;
+    taps_got = epoch ? csr_taps0 : csr_taps1;
+    check(taps_got[((15*1+7)*2)*12+:24] === 24'hABC_321, "pending set holds the committed tap");
     wr(16'h004, 32'h2);
     wr(16'h004, 32'h0);
     rd(16'h00C, data);
     check(data[1:0] === 2'b11, "pending commit survives the datapath reset");
     check(csr_land_ok === 1'b0, "landing held until the reload window is out");
+    check(csr_taps0 === taps_before0 && csr_taps1 === taps_before1,
+          "datapath reset changed a tap set");
     pulse(out_epoch_done);
     land_and_finish();
     clear_err();
+
+    // Taps written without a commit reach no set through a datapath reset.
+    wr(16'h45C, 32'h0555_0AAA);
+    wr(16'h004, 32'h2);
+    wr(16'h004, 32'h0);
+    first_slot_done();
+    check(csr_taps0 === taps_before0 && csr_taps1 === taps_before1,
+          "uncommitted taps reached a set through the datapath reset");
   endtask
 
   // TEST: DATAPATH RESET STATUS
@@ -1718,6 +1773,7 @@ module bnq_csr_tb;
     fork
       begin
         first_slot_done();
+        test_reset_taps();
         test_register_table();
         test_unmapped();
         test_errors();

@@ -3,6 +3,8 @@ module bnq_adapt_chk (
     rst_n,
     csr_cfg0,
     csr_cfg1,
+    csr_taps0,
+    csr_taps1,
     mimo_take,
     mimo_take_tag,
     adapt_taps,
@@ -12,6 +14,7 @@ module bnq_adapt_chk (
     adapt_sat_loop,
     adapt_take_data,
     adapt_take_estart,
+    adapt_take_load,
     adapt_take_first,
     adapt_take_apply,
     adapt_fifo_re,
@@ -38,6 +41,8 @@ module bnq_adapt_chk (
   input logic rst_n;
   input logic [180:0] csr_cfg0;
   input logic [180:0] csr_cfg1;
+  input logic [1439:0] csr_taps0;
+  input logic [1439:0] csr_taps1;
   input logic mimo_take;
   input logic [BNQ_TAG_W-1:0] mimo_take_tag;
   input logic [1439:0] adapt_taps;
@@ -47,6 +52,7 @@ module bnq_adapt_chk (
   input logic [BNQ_LOOP_CNT_W-1:0] adapt_sat_loop;
   input logic adapt_take_data;
   input logic adapt_take_estart;
+  input logic adapt_take_load;
   input logic adapt_take_first;
   input logic adapt_take_apply;
   input logic adapt_fifo_re;
@@ -67,6 +73,7 @@ module bnq_adapt_chk (
   input logic adapt_grad_copies;  // every group copy of the gradient flags equals stage 8
 
   localparam int TagEpoch = 1;
+  localparam int CfgNtaps = 41;
   localparam int CfgAdaptEn = 45;
   localparam int FifoDepth = 128;
   localparam int Reals = 120;
@@ -83,6 +90,27 @@ module bnq_adapt_chk (
   a_taps_at_take :
   assert property (@(posedge clk) disable iff (!rst_n) $changed(adapt_taps) |-> $past(mimo_take))
   else $error("bnq_adapt: taps changed after a cycle without a take");
+
+  // TAP LOADS
+  // A load takes the taps of the taken slot's own settings set, with the taps that EQ.NTAPS leaves
+  // out at zero.
+  function automatic logic [1439:0] set_taps_used(input logic [1439:0] taps, input logic [3:0] ntaps);
+    logic [1439:0] used;
+    for (int r = 0; r < Reals; r++) begin
+      int k = (r / 2) % 15;
+      int dist = (k > 7) ? k - 7 : 7 - k;
+      used[r*12+:12] = (2 * dist + 1 <= ntaps) ? taps[r*12+:12] : 12'd0;
+    end
+    return used;
+  endfunction
+
+  logic [1439:0] load_taps;
+  assign load_taps = mimo_take_tag[TagEpoch] ? set_taps_used(csr_taps1, csr_cfg1[CfgNtaps+:4])
+                                             : set_taps_used(csr_taps0, csr_cfg0[CfgNtaps+:4]);
+
+  a_load_from_set :
+  assert property (@(posedge clk) disable iff (!rst_n) adapt_take_load |=> adapt_taps == $past(load_taps))
+  else $error("bnq_adapt: loaded taps differ from the taps of the slot's settings set");
 
   // REGRESSOR FIFO
   // A slot reads its own entry, which must not have been written over by 128 later takes.

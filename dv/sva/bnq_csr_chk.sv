@@ -1,27 +1,30 @@
 module bnq_csr_chk (
-    input logic         clk,
-    input logic         rst_n,
-    input logic         psel,
-    input logic         penable,
-    input logic         pready,
-    input logic         pslverr,
-    input logic         irq,
-    input logic [  9:0] csr_err_q,
-    input logic [  9:0] csr_irq_en_q,
-    input logic [180:0] csr_cfg0,
-    input logic [180:0] csr_cfg1,
-    input logic         csr_dp_rst_n,
-    input logic         csr_epoch,
-    input logic         csr_land_ok,
-    input logic         csr_busy,
-    input logic         csr_cnt_clear,
-    input logic         csr_wm_req,
-    input logic         wm_ack,
-    input logic         in_land,
-    input logic         drain_hold,
-    input logic         csr_ctrl_dp_reset_q,
-    input logic         csr_ctrl_dp_reset_next,
-    input logic         csr_dp_status
+    input logic          clk,
+    input logic          rst_n,
+    input logic          psel,
+    input logic          penable,
+    input logic          pready,
+    input logic          pslverr,
+    input logic          irq,
+    input logic [   9:0] csr_err_q,
+    input logic [   9:0] csr_irq_en_q,
+    input logic [ 180:0] csr_cfg0,
+    input logic [ 180:0] csr_cfg1,
+    input logic [1439:0] csr_taps0,
+    input logic [1439:0] csr_taps1,
+    input logic          csr_dp_rst_n,
+    input logic          csr_epoch,
+    input logic          csr_land_ok,
+    input logic          csr_busy,
+    input logic          csr_accept,
+    input logic          csr_cnt_clear,
+    input logic          csr_wm_req,
+    input logic          wm_ack,
+    input logic          in_land,
+    input logic          drain_hold,
+    input logic          csr_ctrl_dp_reset_q,
+    input logic          csr_ctrl_dp_reset_next,
+    input logic          csr_dp_status
 );
 
   logic wm_outstanding;
@@ -99,6 +102,22 @@ module bnq_csr_chk (
       !csr_busy
   ) && !csr_epoch)
   else $error("bnq_csr: settings set 1 changed while in use");
+
+  a_taps0_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+      csr_taps0
+  ) |-> $past(
+      csr_accept
+  ) && csr_epoch)
+  else $error("bnq_csr: taps of settings set 0 changed without a commit for that set");
+
+  a_taps1_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+      csr_taps1
+  ) |-> $past(
+      csr_accept
+  ) && !csr_epoch)
+  else $error("bnq_csr: taps of settings set 1 changed without a commit for that set");
 
   // CONTROL OUTPUTS
   a_cnt_clear_pulse :
