@@ -52,19 +52,26 @@ Data layouts, with lanes past the mode's width zero:
   (0..3), polarization ``p``, component ``c`` at ``[((2i + p) 2 + c) 12 +: 12]``.
 - ``mimo_regr``: tap ``k`` (0..14), polarization ``p``, component ``c`` of the
   lane-0 regressor ``x_p[2m + 7 - k]`` at ``[((2k + p) 2 + c) 10 +: 10]``.
-- ``adapt_taps``, ``csr_taps``: filter ``f`` (0 XX, 1 XY, 2 YX, 3 YY), tap
-  ``k``, component ``c`` at ``[((15f + k) 2 + c) 12 +: 12]``.
+- ``adapt_taps``, ``csr_taps0``, ``csr_taps1``: filter ``f`` (0 XX, 1 XY, 2 YX,
+  3 YY), tap ``k``, component ``c`` at ``[((15f + k) 2 + c) 12 +: 12]``.
 - ``cpr_fb_ref``: polarization ``p``, component ``c`` at ``[(2p + c) 12 +: 12]``.
 
 Settings sets
 -------------
 
-``bnq_csr`` keeps two settings sets, ``csr_cfg0`` and ``csr_cfg1``, laid out by
-the ``BNQ_CFG_`` offsets. Every pipeline stage selects the set named by the
-``EPOCH`` bit of the slot it holds. At acceptance the pending set is written
-into the set of the other parity. Acceptance needs ``BUSY`` low, which means
-every slot of that parity has left the engine, so a set never changes under a
-slot that uses it.
+``bnq_csr`` keeps two settings sets. Each has a settings word (``csr_cfg0``,
+``csr_cfg1``) laid out by the ``BNQ_CFG_`` offsets, and the sixty taps
+(``csr_taps0``, ``csr_taps1``). Every pipeline stage selects the set named by
+the ``EPOCH`` bit of the slot it holds. At acceptance the pending set, taps
+included, is written into the set of the other parity. Acceptance needs
+``BUSY`` low, which means every slot of that parity has left the engine, so a
+set never changes under a slot that uses it.
+
+The taps are carried in the sets although the shadow taps are locked while
+``BUSY`` is set. The lock covers a landing, but the first data slot after
+either reset loads the taps at any later time, and it must get the taps of its
+epoch and not taps written since. Both sets reset to the reset taps, which are
+therefore in force after ``rst_n`` until a commit lands.
 
 ``bnq_top`` drives ``mode_rate`` from the ``RATE`` field of the set named by
 ``csr_epoch``, so it changes in the cycle after the landing beat arrives.
@@ -537,9 +544,10 @@ updates.
 Take side
   Each data-slot take counts its offset from the epoch start
   (``adapt_take_off_q``). The first data slot after a reset starts an epoch and
-  loads whatever its tag says. A load writes every live accumulator
-  (``adapt_live_q``, 28 bits, ``adapt_taps`` is bits 27:16) from ``csr_taps``
-  inside the ``NTAPS`` window and zero outside it. An update copies the
+  loads, whatever ``RESTART`` says. A load writes every live accumulator
+  (``adapt_live_q``, 28 bits, ``adapt_taps`` is bits 27:16) from the taps of
+  the slot's set (``csr_taps0`` or ``csr_taps1`` by the ``EPOCH`` bit of the
+  take) inside the ``NTAPS`` window and zero outside it. An update copies the
   pending set into the live taps at the take of the first slot of block
   ``b+2``, found by the block index modulo 4. An epoch start never applies an
   update, clears the pending set and steps the 4-bit epoch generation
@@ -632,8 +640,8 @@ The unit takes these settings, each from the set of the slot at that point:
 =====================  ========================================================
 Point                  Fields
 =====================  ========================================================
-take                   ``NTAPS``, ``ADAPT_BLK``, ``RESTART``, and
-                       ``csr_taps`` on a load
+take                   ``NTAPS``, ``ADAPT_BLK``, ``RESTART``, and the
+                       taps on a load
 MIMO output            ``ADAPT_BLK``, ``ADAPT_EN``, ``RESTART``, ``DD_EN``,
                        ``FMT``, ``CMA_BLOCKS``
 queue pop              ``DD_EN`` of ``cpr_fb_tag``
@@ -1304,10 +1312,18 @@ against the mode's budget of 24, 48 or 96 tiles), with the range checks
 carried alongside. The access holds until the checks of its own first cycle
 reach the end, and ``COMMIT_LAST_STEP`` must follow that depth.
 
-``csr_shape0``, ``csr_shape1`` and ``csr_taps`` are the shadow registers
-themselves, not copies made at acceptance. The bank locks of
-``bnq_csr_epoch`` and the tap lock while ``BUSY`` keep them as they were
-checked, so a design that drops those locks must capture them at acceptance.
+``csr_shape0`` and ``csr_shape1`` are the shape registers themselves, not
+copies made at acceptance. A bank is locked whenever the current set enables
+it, and while ``BUSY`` also when the other set does. The array reads the
+shape only during a reload, which starts at the first slot of the current
+epoch and ends before ``BUSY`` falls, so it always reads the shape that was
+checked. That holds for the reload after the datapath reset too, because the
+current set's bank stays locked for the whole epoch. A design that drops the
+bank locks must capture the shapes at acceptance.
+
+The taps are different. Their lock ends when ``BUSY`` falls, while the epoch
+stays current and a reset can still reload its taps, so the accumulators read
+the taps of the settings sets and never the shadow taps.
 
 Latency budget
 --------------
