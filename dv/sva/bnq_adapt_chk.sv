@@ -98,8 +98,8 @@ module bnq_adapt_chk (
     logic [1439:0] used;
     for (int r = 0; r < Reals; r++) begin
       int k = (r / 2) % 15;
-      int dist = (k > 7) ? k - 7 : 7 - k;
-      used[r*12+:12] = (2 * dist + 1 <= ntaps) ? taps[r*12+:12] : 12'd0;
+      int from_center = (k > 7) ? k - 7 : 7 - k;
+      used[r*12+:12] = (2 * from_center + 1 <= ntaps) ? taps[r*12+:12] : 12'd0;
     end
     return used;
   endfunction
