@@ -1321,9 +1321,9 @@ checked. That holds for the reload after the datapath reset too, because the
 current set's bank stays locked for the whole epoch. A design that drops the
 bank locks must capture the shapes at acceptance.
 
-The taps are different. Their lock ends when ``BUSY`` falls, while the epoch
-stays current and a reset can still reload its taps, so the accumulators read
-the taps of the settings sets and never the shadow taps.
+The shadow taps are read only by the APB port and at acceptance. Their lock
+ends when ``BUSY`` falls while the epoch is still current, so ``bnq_adapt``
+loads from the taps of the settings sets (see `Settings sets`_).
 
 Latency budget
 --------------
