@@ -16,12 +16,14 @@ PNR_NAME = $(call pnr_name,$(PNR_UNIT),$(PNR_PARAMS))
 
 # A unit of a few cells gets a lower utilization, because the taps take most of a tiny core. A unit
 # with far more ports than cells gets one that leaves room for its pins on the die edge (bnq_mlp_tile
-# has 4,916 ports, which need about 472 um of edge, and bnq_adapt_tap at nine taps 7,510 ports).
+# has 4,916 ports, which need about 472 um of edge, bnq_adapt_tap at nine taps 7,510 ports, and bnq_adapt
+# with both tap sets of the settings 5,569 ports, which need about 535 um).
 PNR_UTILIZATION_bnq_rst_sync := 5
 PNR_UTILIZATION_bnq_mlp_tile := 2.5
 PNR_UTILIZATION_bnq_csr := 30
 PNR_UTILIZATION_bnq_adapt_switch := 25
 PNR_UTILIZATION_bnq_adapt_tap := 15
+PNR_UTILIZATION_bnq_adapt := 28
 
 # Hold repair works to a margin in ps. A unit whose fast-corner hold slack ended just below zero after
 # routing, where clock skew grew after the repair, gets a margin.
