@@ -2,6 +2,7 @@
 module bnq_csr (
     clk,
     rst_n,
+    rst_keep_n,
     psel,
     penable,
     pwrite,
@@ -58,6 +59,7 @@ module bnq_csr (
 
   input wire clk;
   input wire rst_n;
+  input wire rst_keep_n;
 
   // APB
   input wire psel;
@@ -142,6 +144,7 @@ module bnq_csr (
   bnq_csr_apb u_apb (
       .clk            (clk),
       .rst_n          (rst_n),
+      .rst_keep_n     (rst_keep_n),
       .psel           (psel),
       .penable        (penable),
       .pwrite         (pwrite),

@@ -2,6 +2,7 @@
 module bnq_csr_apb (
     clk,
     rst_n,
+    rst_keep_n,
     psel,
     penable,
     pwrite,
@@ -37,6 +38,7 @@ module bnq_csr_apb (
 
   input wire clk;
   input wire rst_n;
+  input wire rst_keep_n;
 
   // APB
   input wire psel;
@@ -195,13 +197,8 @@ module bnq_csr_apb (
       csr_apb_done_q <= 1'b0;
       csr_apb_err_q <= 1'b0;
       csr_prdata_q <= 32'd0;
-      csr_wm_req_q <= 1'b0;
-      csr_wm_write_q <= 1'b0;
       csr_wm_wait_q <= 1'b0;
-      csr_wm_addr_q <= 12'd0;
-      csr_wm_wdata_q <= 32'd0;
     end else begin
-      csr_wm_req_q <= csr_bank_issue;
 
       if (csr_capture) begin
         csr_apb_valid_q <= 1'b1;
@@ -226,15 +223,32 @@ module bnq_csr_apb (
       end else if (csr_bank_issue) begin
         csr_apb_step_q <= 2'd1;
         csr_wm_wait_q  <= 1'b1;
-        csr_wm_write_q <= csr_apb_write_q;
-        csr_wm_addr_q  <= {csr_apb_word_q[9:0], 2'b00};
-        csr_wm_wdata_q <= pwdata;
       end else if (csr_wm_wait_q && wm_ack) begin
         csr_wm_wait_q  <= 1'b0;
         csr_apb_done_q <= 1'b1;
         if (!csr_wm_write_q) begin
           csr_prdata_q <= wm_rdata;
         end
+      end
+    end
+  end
+
+  // BANK REQUEST REGISTERS
+  // These feed the bank access registers, so they are reset synchronously from rst_keep_n. A request
+  // caught from the transfer state as it clears at an rst_n fall then reaches a bank write cycle
+  // only after rst_keep_n has fallen.
+  always @(posedge clk) begin
+    if (!rst_keep_n) begin
+      csr_wm_req_q   <= 1'b0;
+      csr_wm_write_q <= 1'b0;
+      csr_wm_addr_q  <= 12'd0;
+      csr_wm_wdata_q <= 32'd0;
+    end else begin
+      csr_wm_req_q <= csr_bank_issue;
+      if (csr_bank_issue) begin
+        csr_wm_write_q <= csr_apb_write_q;
+        csr_wm_addr_q  <= {csr_apb_word_q[9:0], 2'b00};
+        csr_wm_wdata_q <= pwdata;
       end
     end
   end

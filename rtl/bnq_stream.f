@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/bnq_rst_sync.v
+rtl/bnq_rst_sync_keep.v
 rtl/bnq_rst_drain.v
 rtl/bnq_ram_sp.v
 rtl/bnq_ram_1r1w.v

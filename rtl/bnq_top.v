@@ -31,6 +31,7 @@ module bnq_top (
 
   // RESETS
   wire rst_sync_n;
+  wire rst_keep_n;  // synchronous assertion, for the logic at the bank memories
   wire dp_rst_n;
   wire drain_hold;
   wire drain_dp_rst_n;
@@ -156,9 +157,16 @@ module bnq_top (
       .rst_sync_n(rst_sync_n)
   );
 
+  bnq_rst_sync_keep u_rst_sync_keep (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rst_keep_n(rst_keep_n)
+  );
+
   bnq_csr u_csr (
       .clk                (clk),
       .rst_n              (rst_sync_n),
+      .rst_keep_n         (rst_keep_n),
       .psel               (psel),
       .penable            (penable),
       .pwrite             (pwrite),
@@ -318,6 +326,7 @@ module bnq_top (
   bnq_wmem u_wmem (
       .clk            (clk),
       .rst_n          (rst_sync_n),
+      .rst_keep_n     (rst_keep_n),
       .dp_rst_n       (drain_dp_rst_n),
       .csr_wm_req     (csr_wm_req),
       .csr_wm_write   (csr_wm_write),

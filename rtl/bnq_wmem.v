@@ -2,6 +2,7 @@
 module bnq_wmem (
     input  wire         clk,
     input  wire         rst_n,
+    input  wire         rst_keep_n,
     input  wire         dp_rst_n,
     input  wire         csr_wm_req,
     input  wire         csr_wm_write,
@@ -51,8 +52,10 @@ module bnq_wmem (
   wire wmem_ld_start = wmem_ld_pending_q && !wmem_op_holds;
   wire wmem_ld_read = wmem_ld_active_q || wmem_ld_start;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  // The streamer drives the bank pins, so it is reset synchronously from rst_keep_n to avoid a
+  // change of ce or addr between clock edges when rst_n falls.
+  always @(posedge clk) begin
+    if (!rst_keep_n) begin
       wmem_ld_pending_q <= 1'b0;
       wmem_ld_active_q <= 1'b0;
       wmem_ld_bank_q <= 1'b0;
@@ -90,8 +93,10 @@ module bnq_wmem (
   wire wmem_op_issue = (wmem_op_state_q == OP_READ) && !wmem_op_bank_busy;
   wire wmem_op_finish = wmem_op_state_q == OP_DATA;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  // The access registers drive ce, we, addr and the merged word, so they are reset synchronously
+  // from rst_keep_n, so a read-modify-write under way at an rst_n fall writes its whole word or none.
+  always @(posedge clk) begin
+    if (!rst_keep_n) begin
       wmem_op_state_q <= OP_IDLE;
       wmem_op_write_q <= 1'b0;
       wmem_op_bank_q  <= 1'b0;
@@ -143,14 +148,18 @@ module bnq_wmem (
       wire wmem_ld_here = wmem_ld_read && (wmem_ld_bank_q == bank);
       wire wmem_op_here = (wmem_op_bank_q == bank) && (wmem_op_issue || (wmem_op_finish && wmem_op_write_q));
       wire wmem_op_we = (wmem_op_bank_q == bank) && wmem_op_finish && wmem_op_write_q;
+      // A request caught while the register side went into reset reaches its write cycle only
+      // after rst_keep_n has fallen, so the pins are gated with it.
+      wire wmem_ram_ce = (wmem_ld_here || wmem_op_here) && rst_keep_n;
+      wire wmem_ram_we = wmem_op_we && rst_keep_n;
 
       bnq_ram_sp #(
           .DEPTH(BNQ_BANK_WORDS),
           .WIDTH(BNQ_BANK_WORD_W)
       ) u_ram (
           .clk  (clk),
-          .ce   (wmem_ld_here || wmem_op_here),
-          .we   (wmem_op_we),
+          .ce   (wmem_ram_ce),
+          .we   (wmem_ram_we),
           .addr (wmem_ld_here ? wmem_ld_addr_q : wmem_op_word_q),
           .wdata(wmem_merged),
           .rdata(wmem_rdata[bank*BNQ_BANK_WORD_W+:BNQ_BANK_WORD_W])
