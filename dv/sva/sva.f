@@ -22,6 +22,8 @@ dv/sva/bnq_mlp_chk.sv
 dv/sva/bnq_wmem_chk.sv
 dv/sva/bnq_mlp_bind.sv
 dv/sva/bnq_wmem_bind.sv
+dv/sva/bnq_keep_pins_chk.sv
+dv/sva/bnq_keep_bind.sv
 dv/sva/bnq_formal_twins_chk.sv
 dv/sva/bnq_formal_twins_bind.sv
 dv/sva/bnq_tc_axi_chk.sv

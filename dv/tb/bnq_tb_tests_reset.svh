@@ -239,6 +239,98 @@ task automatic test_dp_reset_seg(input int mode);
   finish_test(SegFinalBeats);
 endtask
 
+// RST_N IN THE WRITE CYCLE OF A BANK READ-MODIFY-WRITE
+// Each case writes one lane of a bank word and takes rst_n low between two clock edges of the
+// cycle in which the merged word is written. Every word of both banks is then read back. The word
+// being written must hold either its old value or the old value with the new lane, and every
+// other word its old value.
+function automatic int bank_lane_addr(input int bank, input int word, input int lane);
+  return (bank ? BNQ_REG_BANK1 : BNQ_REG_BANK0) + word * 32 + lane * 4;
+endfunction
+
+task automatic test_bank_rmw_reset();
+  /*verilator no_inline_task*/
+  localparam int Words = 64;
+  localparam int Lanes = 8;
+  localparam int WaitLimit = 100;
+  localparam realtime FallDelay[4] = '{0.3, 0.9, 1.5, 1.95};
+  int image[2][Words][Lanes];
+  int value;
+  int idle_max = apb_idle_max;
+  apb_idle_max = 0;
+
+  // BANK CONTENTS
+  for (int bank = 0; bank < 2; bank++)
+    for (int word = 0; word < Words; word++)
+      for (int lane = 0; lane < Lanes; lane++) begin
+        image[bank][word][lane] = $urandom;
+        apb_write(bank_lane_addr(bank, word, lane), image[bank][word][lane]);
+      end
+
+  foreach (FallDelay[index]) begin
+    int bank = (index % 2 == 0) ? 1 : 0;
+    int word = $urandom_range(1, Words - 1);
+    int lane = $urandom_range(0, Lanes - 1);
+    int old_value = image[bank][word][lane];
+    int new_value = ~old_value;
+    int waited = 0;
+    bit new_seen = 1'b0;
+
+    // WRITE STARTED AND CUT BY RST_N
+    step();
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = bank_lane_addr(bank, word, lane);
+    pwdata = new_value;
+    apb_check = 1'b0;
+    apb_mask = 0;
+    step();
+    penable = 1'b1;
+    while (u_dut.u_wmem.wmem_op_state_q != 2'd2) begin
+      step();
+      waited++;
+      if (waited > WaitLimit) begin
+        fail("bank write never reached its write cycle");
+        finish_test(0);
+      end
+    end
+    #(FallDelay[index] - 0.1);
+    rst_n = 1'b0;
+    step();
+    psel = 1'b0;
+    penable = 1'b0;
+    repeat (4) step();
+    rst_n = 1'b1;
+    repeat (4) step();
+
+    // CONTENTS AFTER THE RESET
+    for (int read_bank = 0; read_bank < 2; read_bank++)
+      for (int read_word = 0; read_word < Words; read_word++)
+        for (int read_lane = 0; read_lane < Lanes; read_lane++) begin
+          apb_read(bank_lane_addr(read_bank, read_word, read_lane), 0, value);
+          if (read_bank == bank && read_word == word && read_lane == lane && value == new_value) begin
+            new_seen = 1'b1;
+          end else if (value != image[read_bank][read_word][read_lane]) begin
+            fail($sformatf(
+                 "case %0d: bank %0d word %0d lane %0d reads 0x%h after rst_n, expected 0x%h",
+                 index,
+                 read_bank,
+                 read_word,
+                 read_lane,
+                 value,
+                 image[read_bank][read_word][read_lane]
+                 ));
+          end
+        end
+    if (new_seen) image[bank][word][lane] = new_value;
+    $display("case %0d: rst_n %.2f ns into the write cycle of bank %0d word %0d, %0s", index,
+             FallDelay[index], bank, word, new_seen ? "written" : "not written");
+  end
+  apb_idle_max = idle_max;
+  finish_test(0);
+endtask
+
 task automatic run_reset_test(output bit found);
   found = 1;
   case (test_name)
@@ -248,6 +340,7 @@ task automatic run_reset_test(output bit found);
     "dp_reset_seg_m4": test_dp_reset_seg(BNQ_RATE_4);
     "dp_reset_seg_m2": test_dp_reset_seg(BNQ_RATE_2);
     "dp_reset_seg_m1": test_dp_reset_seg(BNQ_RATE_1);
+    "bank_rmw_reset": test_bank_rmw_reset();
     default: found = 0;
   endcase
 endtask

@@ -1,5 +1,6 @@
 TOP_TESTS += tb_dp_reset_again tb_dp_reset_again_m2 tb_dp_reset_again_m1 \
-	tb_dp_reset_seg_m4 tb_dp_reset_seg_m2 tb_dp_reset_seg_m1
+	tb_dp_reset_seg_m4 tb_dp_reset_seg_m2 tb_dp_reset_seg_m1 \
+	tb_bank_rmw_reset
 
 # DATAPATH RESET SET AGAIN DURING ITS DRAIN
 tb_dp_reset_again:
@@ -20,3 +21,7 @@ tb_dp_reset_seg_m2:
 
 tb_dp_reset_seg_m1:
 	$(call sim_test,$@,$(TB_F),$(TB_C),bnq_tb,406,+TEST=dp_reset_seg_m1,)
+
+# RST_N BETWEEN CLOCK EDGES IN THE WRITE CYCLE OF A BANK READ-MODIFY-WRITE
+tb_bank_rmw_reset:
+	$(call sim_test,$@,$(TB_F),$(TB_C),bnq_tb,407,+TEST=bank_rmw_reset,)
