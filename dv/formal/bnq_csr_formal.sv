@@ -1,6 +1,7 @@
 module bnq_csr_formal (
     input logic         clk,
     input logic         rst_n,
+    input logic         rst_keep_n,
     input logic         psel,
     input logic         penable,
     input logic         pwrite,
@@ -33,6 +34,7 @@ module bnq_csr_formal (
   always_ff @(posedge clk) live_q <= 1'b1;
 
   always_comb assume (rst_n == live_q);
+  always_comb assume (rst_keep_n == live_q);
 
   // APB MASTER
   // A transfer keeps its select, address and data from the setup phase until pready.

@@ -1,6 +1,7 @@
 bind bnq_csr bnq_csr_formal u_formal (
     .clk                (clk),
     .rst_n              (rst_n),
+    .rst_keep_n         (rst_keep_n),
     .psel               (psel),
     .penable            (penable),
     .pwrite             (pwrite),

@@ -1,6 +1,7 @@
 module bnq_wmem_formal (
     input logic        clk,
     input logic        rst_n,
+    input logic        rst_keep_n,
     input logic        dp_rst_n,
     input logic        csr_wm_req,
     input logic        wm_ack,
@@ -23,6 +24,7 @@ module bnq_wmem_formal (
   always_ff @(posedge clk) live_q <= 1'b1;
 
   always_comb assume (rst_n == live_q);
+  always_comb assume (rst_keep_n == live_q);
 
   // REQUESTERS
   // The MLP asks for a reload only while no reload is busy, and the register
