@@ -285,11 +285,13 @@ is ``mode_rate``, which selects the ``RATE`` field of ``csr_cfg0`` or
 ``csr_input_open_next``. The defaults of every unit's size parameters build
 the full design, and ``bnq_top`` overrides none of them.
 
-The units run on three resets:
+The units run on four resets:
 
 ====================  =========================================================
 Reset                 Units
 ====================  =========================================================
+``rst_keep_n``        The bank request registers of ``bnq_csr_apb``, and the
+                      streamer and register access flops of ``bnq_wmem``
 ``rst_sync_n``        ``bnq_csr``, ``bnq_rst_drain``, ``bnq_wmem``, ``bnq_mon``
 ``drain_dp_rst_n``    ``bnq_in``, ``bnq_mimo``, ``bnq_adapt``, ``bnq_cpr``,
                       ``bnq_mlp``, ``bnq_out``, and ``bnq_wmem`` on its
@@ -303,6 +305,31 @@ Reset units
 ``bnq_rst_sync`` is two flops that ``rst_n`` clears asynchronously and that
 shift in a one. ``rst_sync_n`` is the second flop, so it rises at the second
 clock edge after ``rst_n`` rises. The unit has no parameters.
+
+``bnq_rst_sync_keep`` is two flops without a reset that shift in ``rst_n``.
+Its output ``rst_keep_n`` changes only at a clock edge, and it falls at the
+second or third edge after ``rst_n`` falls and rises at the second edge after
+``rst_n`` rises. The flops that drive the pins of the bank memories are reset
+synchronously from it, so an ``rst_n`` fall at any point of a cycle changes no
+pin before the next edge. The memories that the specification keeps through
+``rst_n`` are the two banks and, in the test-chip build, the playback and
+capture memories. The other memories (the ``bnq_ram_1r1w`` instances of
+``bnq_adapt``, ``bnq_adapt_queue``, ``bnq_cpr_bps``, ``bnq_mlp`` and
+``bnq_out``) hold datapath state that ``rst_n`` discards, so they stay on the
+asynchronous resets.
+
+In the cycles between an ``rst_n`` fall and ``rst_keep_n`` the bank logic goes
+on by its own rules. A read-modify-write in ``OP_DATA`` at the fall writes its
+merged word at the next edge, or is cut by ``rst_keep_n`` and writes nothing.
+The request registers of ``bnq_csr_apb`` (``csr_wm_req_q`` and its address,
+data and direction) are on ``rst_keep_n`` as well. A request that they catch
+from the APB state as it clears asynchronously reaches ``OP_DATA`` three
+edges after the fall, when ``rst_keep_n`` is low, and the bank ``ce`` and
+``we`` are gated with ``rst_keep_n``, so that request writes nothing. At
+release ``rst_keep_n`` is high no later than ``rst_sync_n``, and the first bank
+request after ``rst_n`` comes two edges after ``rst_sync_n`` rises. An
+``rst_n`` pulse is seen by ``rst_keep_n`` only when it is low at two clock
+edges.
 
 ``bnq_rst_drain`` is a machine of three states (idle, drain, reset) with an
 age count. The timing it gives is stated under Resets above. Its flops are:
@@ -1128,7 +1155,9 @@ reload). Each bank is one ``bnq_ram_sp`` of 64 words of 256 bits, built of one
 ``fakeram7_64x256``. The macro has one port and no lane enable, so in any
 cycle a bank is read for the streamer or accessed for the register port, and
 every register write is a read-modify-write of one word. The unit has no
-parameters, and the bank contents are kept through both resets.
+parameters, and the bank contents are kept through both resets. The streamer
+and the register access flops are reset synchronously from ``rst_keep_n``
+(see Reset units), and ``wm_ack`` with its data stays on ``rst_sync_n``.
 
 The register port takes one access at a time:
 
