@@ -117,6 +117,7 @@ module bnq_csr_tb;
   bnq_csr u_csr (
       .clk           (clk),
       .rst_n         (rst_n),
+      .rst_keep_n    (rst_n),
       .psel          (psel),
       .penable       (penable),
       .pwrite        (pwrite),

@@ -95,6 +95,7 @@ module bnq_mlp_tb;
   bnq_wmem u_wmem (
       .clk            (clk),
       .rst_n          (rst_n),
+      .rst_keep_n     (rst_n),
       .dp_rst_n       (dp_rst_n),
       .csr_wm_req     (csr_wm_req),
       .csr_wm_write   (csr_wm_write),
