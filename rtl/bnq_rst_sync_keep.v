@@ -5,14 +5,23 @@ module bnq_rst_sync_keep (
     output wire rst_keep_n
 );
 
-  // No asynchronous reset here, so the output changes only at a clock edge, and the first stage
-  // may go metastable on an rst_n edge and settle before the second samples it.
-  reg [1:0] keep_stage_q;
+  // Only the first stage is cleared by rst_n, so the output changes only at a clock edge, and it
+  // falls at the first or second edge after rst_n falls. The second stage has no reset on purpose.
+  reg keep_first_q;
+  reg keep_stage_q;
 
-  always @(posedge clk) begin
-    keep_stage_q <= {keep_stage_q[0], rst_n};
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      keep_first_q <= 1'b0;
+    end else begin
+      keep_first_q <= 1'b1;
+    end
   end
 
-  assign rst_keep_n = keep_stage_q[1];
+  always @(posedge clk) begin
+    keep_stage_q <= keep_first_q;
+  end
+
+  assign rst_keep_n = keep_stage_q;
 
 endmodule

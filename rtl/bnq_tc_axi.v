@@ -1,7 +1,7 @@
 // AXI4 slave of the test chip, in front of the playback and capture memories and the registers.
 module bnq_tc_axi (
     clk,
-    rst_n,
+    rst_keep_n,
     s_axi_awid,
     s_axi_awaddr,
     s_axi_awlen,
@@ -60,7 +60,7 @@ module bnq_tc_axi (
   localparam OFFSET_W = 16;
 
   input wire clk;
-  input wire rst_n;
+  input wire rst_keep_n;
 
   // WRITE ADDRESS
   input wire [BNQ_AXI_ID_W-1:0] s_axi_awid;
@@ -130,10 +130,13 @@ module bnq_tc_axi (
   input wire [BNQ_AXI_DATA_W-1:0] tc_reg_rdata;
 
   // READY AFTER RESET
+  // The whole slave drives the memory pins, so it is reset synchronously from rst_keep_n, and the
+  // handshakes change only at clock edges. The ready and valid outputs are gated with rst_keep_n,
+  // so no transfer is taken in the cycle before the reset acts.
   reg tc_axi_live_q;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk) begin
+    if (!rst_keep_n) begin
       tc_axi_live_q <= 1'b0;
     end else begin
       tc_axi_live_q <= 1'b1;
@@ -160,7 +163,7 @@ module bnq_tc_axi (
 
   bnq_tc_axi_addr u_aw (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_keep_n   (rst_keep_n),
       .tc_axi_live  (tc_axi_live_q),
       .a_valid      (s_axi_awvalid),
       .a_ready      (s_axi_awready),
@@ -207,7 +210,7 @@ module bnq_tc_axi (
   /* verilator lint_off PINCONNECTEMPTY */
   bnq_tc_axi_addr u_ar (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_keep_n   (rst_keep_n),
       .tc_axi_live  (tc_axi_live_q),
       .a_valid      (s_axi_arvalid),
       .a_ready      (s_axi_arready),
@@ -255,7 +258,7 @@ module bnq_tc_axi (
 
   bnq_tc_axi_wr u_wr (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_keep_n   (rst_keep_n),
       .s_axi_wvalid (s_axi_wvalid),
       .s_axi_wready (s_axi_wready),
       .s_axi_wdata  (s_axi_wdata),
@@ -311,7 +314,7 @@ module bnq_tc_axi (
 
   bnq_tc_axi_rd u_rd (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_keep_n   (rst_keep_n),
       .s_axi_rid    (s_axi_rid),
       .s_axi_rdata  (s_axi_rdata),
       .s_axi_rresp  (s_axi_rresp),

@@ -1,7 +1,7 @@
 // Burst queue and beat address generator of one AXI address channel.
 module bnq_tc_axi_addr (
     clk,
-    rst_n,
+    rst_keep_n,
     tc_axi_live,
     a_valid,
     a_ready,
@@ -41,7 +41,7 @@ module bnq_tc_axi_addr (
   localparam [OFFSET_W-1:0] REG_END = {8'd0, BNQ_TC_REG_END};
 
   input wire clk;
-  input wire rst_n;
+  input wire rst_keep_n;
   input wire tc_axi_live;
 
   // ADDRESS CHANNEL
@@ -104,10 +104,10 @@ module bnq_tc_axi_addr (
   wire tc_a_busy = ((tc_a_region == BNQ_TC_REGION_PLAY) && tc_play_busy) ||
       ((tc_a_region == BNQ_TC_REGION_CAPT) && tc_capt_busy);
 
-  assign a_ready = tc_axi_live && (!tc_pend_valid_q || !tc_act_valid_q);
+  assign a_ready = rst_keep_n && tc_axi_live && (!tc_pend_valid_q || !tc_act_valid_q);
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk) begin
+    if (!rst_keep_n) begin
       tc_pend_valid_q <= 1'b0;
     end else if (a_valid && a_ready) begin
       tc_pend_valid_q <= 1'b1;
@@ -166,8 +166,8 @@ module bnq_tc_axi_addr (
   wire tc_act_cover = (tc_act_size_q == 2'd3) && (tc_act_burst_q != BNQ_AXI_FIXED) &&
       (tc_act_page[WORD_LOW-1:3] == 2'd0) && (tc_act_left_q >= 8'd3);
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk) begin
+    if (!rst_keep_n) begin
       tc_act_valid_q <= 1'b0;
     end else if (tc_load) begin
       tc_act_valid_q <= 1'b1;

@@ -1,7 +1,7 @@
 // Read side of the test-chip AXI slave: memory and register reads and the read data queue.
 module bnq_tc_axi_rd (
     clk,
-    rst_n,
+    rst_keep_n,
     s_axi_rid,
     s_axi_rdata,
     s_axi_rresp,
@@ -48,7 +48,7 @@ module bnq_tc_axi_rd (
   localparam ENTRY_W = BNQ_AXI_DATA_W + BNQ_AXI_ID_W + 3;
 
   input wire clk;
-  input wire rst_n;
+  input wire rst_keep_n;
 
   // READ DATA CHANNEL
   output wire [BNQ_AXI_ID_W-1:0] s_axi_rid;
@@ -139,8 +139,8 @@ module bnq_tc_axi_rd (
   assign rd_reg_rd = tc_issue && beat_reg;
   assign rd_reg_addr = {beat_word[2:0], beat_lane, 3'b000};
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk) begin
+    if (!rst_keep_n) begin
       tc_r1_valid_q <= 1'b0;
       tc_r2_valid_q <= 1'b0;
       tc_occupied_q <= {OCC_W{1'b0}};
@@ -179,8 +179,8 @@ module bnq_tc_axi_rd (
   wire [BNQ_AXI_DATA_W-1:0] tc_r2_data = tc_r2_mem_q ? tc_r2_lane :
       tc_r2_reg_q ? tc_r2_reg_data_q : {BNQ_AXI_DATA_W{1'b0}};
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk) begin
+    if (!rst_keep_n) begin
       tc_queue_wptr_q  <= {PTR_W{1'b0}};
       tc_queue_rptr_q  <= {PTR_W{1'b0}};
       tc_queue_count_q <= {OCC_W{1'b0}};
@@ -204,7 +204,7 @@ module bnq_tc_axi_rd (
 
   wire [ENTRY_W-1:0] tc_head = tc_queue_q[tc_queue_rptr_q];
 
-  assign s_axi_rvalid = tc_queue_count_q != {OCC_W{1'b0}};
+  assign s_axi_rvalid = rst_keep_n && (tc_queue_count_q != {OCC_W{1'b0}});
   assign s_axi_rdata = tc_head[BNQ_AXI_DATA_W-1:0];
   assign s_axi_rid = tc_head[BNQ_AXI_DATA_W+:BNQ_AXI_ID_W];
   assign s_axi_rresp = tc_head[BNQ_AXI_DATA_W+BNQ_AXI_ID_W+:2];

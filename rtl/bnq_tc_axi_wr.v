@@ -1,7 +1,7 @@
 // Write side of the test-chip AXI slave: beat merging, read-modify-write and write responses.
 module bnq_tc_axi_wr (
     clk,
-    rst_n,
+    rst_keep_n,
     s_axi_wvalid,
     s_axi_wready,
     s_axi_wdata,
@@ -54,7 +54,7 @@ module bnq_tc_axi_wr (
   localparam [1:0] B_FULL = 2'd2;
 
   input wire clk;
-  input wire rst_n;
+  input wire rst_keep_n;
 
   // WRITE DATA AND RESPONSE CHANNELS
   input wire s_axi_wvalid;
@@ -166,11 +166,11 @@ module bnq_tc_axi_wr (
   wire tc_load = tc_merge && tc_w1_open_q;
   wire tc_open_read = tc_load && tc_w1_need_q && !tc_buf_valid_q;
 
-  assign s_axi_wready = beat_valid && (!tc_w1_valid_q || tc_w1_go);
+  assign s_axi_wready = rst_keep_n && beat_valid && (!tc_w1_valid_q || tc_w1_go);
   assign beat_take = s_axi_wvalid && s_axi_wready;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk) begin
+    if (!rst_keep_n) begin
       tc_w1_valid_q <= 1'b0;
     end else if (beat_take) begin
       tc_w1_valid_q <= 1'b1;
@@ -233,8 +233,8 @@ module bnq_tc_axi_wr (
   // BUFFER CONTROL
   // A read of the old word blocks the write until it has arrived, so the old word never lands in a
   // later word's buffer.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk) begin
+    if (!rst_keep_n) begin
       tc_buf_valid_q  <= 1'b0;
       tc_buf_mask_q   <= {BYTES{1'b0}};
       tc_buf_dirty_q  <= 1'b0;
@@ -284,8 +284,8 @@ module bnq_tc_axi_wr (
   wire tc_b_push = tc_w1_go && tc_w1_last_q;
   wire tc_b_pop = s_axi_bvalid && s_axi_bready;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk) begin
+    if (!rst_keep_n) begin
       tc_resp_acc_q <= BNQ_AXI_OKAY;
       tc_b_wptr_q   <= 1'b0;
       tc_b_rptr_q   <= 1'b0;
@@ -311,7 +311,7 @@ module bnq_tc_axi_wr (
     end
   end
 
-  assign s_axi_bvalid = tc_b_count_q != 2'd0;
+  assign s_axi_bvalid = rst_keep_n && (tc_b_count_q != 2'd0);
   assign s_axi_bid = tc_b_id_q[tc_b_rptr_q];
   assign s_axi_bresp = tc_b_resp_q[tc_b_rptr_q];
 

@@ -2,6 +2,7 @@
 module bnq_tc_cap (
     clk,
     rst_n,
+    rst_keep_n,
     tc_capt_ce,
     tc_capt_we,
     tc_capt_addr,
@@ -58,6 +59,7 @@ module bnq_tc_cap (
 
   input wire clk;
   input wire rst_n;
+  input wire rst_keep_n;
 
   // MEMORY PORT
   input wire tc_capt_ce;
@@ -121,8 +123,10 @@ module bnq_tc_cap (
   wire tc_ended = (|tc_done_q) || tc_done_late_q;
   wire tc_clear = tc_run_start || (tc_run_abort && !tc_active_q && !tc_ended);
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  // Everything up to the memory pins is reset synchronously from rst_keep_n, so an rst_n fall
+  // changes no pin between clock edges. Only the comparator stays on rst_n.
+  always @(posedge clk) begin
+    if (!rst_keep_n) begin
       tc_active_q      <= 1'b0;
       tc_own_q         <= 1'b0;
       tc_first_wait_q  <= 1'b0;
@@ -186,8 +190,8 @@ module bnq_tc_cap (
   wire tc_pass_first = tc_beat_q == {BNQ_TC_WORD_ADDR_W{1'b0}};
   wire tc_pass_last = {1'b0, tc_beat_q} == tc_len_last;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk) begin
+    if (!rst_keep_n) begin
       tc_beat_q <= {BNQ_TC_WORD_ADDR_W{1'b0}};
     end else if (tc_run_start) begin
       tc_beat_q <= {BNQ_TC_WORD_ADDR_W{1'b0}};
@@ -197,20 +201,27 @@ module bnq_tc_cap (
   end
 
   // CAPTURE WRITER
+  // A store passes two stages before the pins. The engine's output falls between clock edges at
+  // an rst_n fall, so a store caught then reaches the pins only after rst_keep_n has fallen.
   reg [STORED_W-1:0] tc_stored_q;
   reg tc_write_s1;
+  reg tc_write_s2;
   reg [BNQ_TC_WORD_ADDR_W-1:0] tc_write_addr_s1;
+  reg [BNQ_TC_WORD_ADDR_W-1:0] tc_write_addr_s2;
   reg [CAPT_W-1:0] tc_write_data_s1;
+  reg [CAPT_W-1:0] tc_write_data_s2;
 
   wire tc_store = tc_taken && tc_capture && !tc_stored_q[STORED_W-1];
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk) begin
+    if (!rst_keep_n) begin
       tc_stored_q <= {STORED_W{1'b0}};
       tc_cap_full <= 1'b0;
       tc_write_s1 <= 1'b0;
+      tc_write_s2 <= 1'b0;
     end else begin
       tc_write_s1 <= tc_store;
+      tc_write_s2 <= tc_write_s1;
       if (tc_clear) begin
         tc_stored_q <= {STORED_W{1'b0}};
         tc_cap_full <= 1'b0;
@@ -226,6 +237,10 @@ module bnq_tc_cap (
     if (tc_store) begin
       tc_write_addr_s1 <= tc_stored_q[BNQ_TC_WORD_ADDR_W-1:0];
       tc_write_data_s1 <= {m_axis_tlast, m_axis_tuser, m_axis_tdata};
+    end
+    if (tc_write_s1) begin
+      tc_write_addr_s2 <= tc_write_addr_s1;
+      tc_write_data_s2 <= tc_write_data_s1;
     end
   end
 
@@ -249,8 +264,8 @@ module bnq_tc_cap (
       (tc_ref_held_q != FIFO_FULL);
   wire tc_ref_wrap = {1'b0, tc_ref_addr_q} == tc_len_last;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk) begin
+    if (!rst_keep_n) begin
       tc_ref_addr_q      <= {BNQ_TC_WORD_ADDR_W{1'b0}};
       tc_ref_held_q      <= {FIFO_CNT_W{1'b0}};
       tc_ref_read_s1     <= 1'b0;
@@ -299,12 +314,17 @@ module bnq_tc_cap (
   end
 
   // MEMORY ACCESS
-  wire tc_ram_ce = tc_own_q ? (tc_write_s1 || tc_ref_issue) : tc_capt_ce;
-  wire tc_ram_we = tc_own_q ? tc_write_s1 : tc_capt_we;
-  wire [BNQ_TC_WORD_ADDR_W-1:0] tc_ram_addr = !tc_own_q ? tc_capt_addr :
-      tc_write_s1 ? tc_write_addr_s1 : tc_ref_addr_q;
-  wire [BNQ_TC_WORD_W-1:0] tc_ram_wdata = tc_own_q ?
-      {{(BNQ_TC_WORD_W - CAPT_W) {1'b0}}, tc_write_data_s1} : tc_capt_wdata;
+  // The last stores of an aborted run reach the pins after tc_own_q has fallen. The run keeps the
+  // memory busy for its whole tail, so the port has no access in those cycles. ce and we are
+  // gated with rst_keep_n, as an access that reaches the pins after it has fallen may carry state
+  // caught from logic that rst_n cleared between edges.
+  wire tc_ram_own = tc_own_q || tc_write_s2;
+  wire tc_ram_ce = (tc_ram_own ? (tc_write_s2 || tc_ref_issue) : tc_capt_ce) && rst_keep_n;
+  wire tc_ram_we = (tc_ram_own ? tc_write_s2 : tc_capt_we) && rst_keep_n;
+  wire [BNQ_TC_WORD_ADDR_W-1:0] tc_ram_addr = !tc_ram_own ? tc_capt_addr :
+      tc_write_s2 ? tc_write_addr_s2 : tc_ref_addr_q;
+  wire [BNQ_TC_WORD_W-1:0] tc_ram_wdata = tc_ram_own ?
+      {{(BNQ_TC_WORD_W - CAPT_W) {1'b0}}, tc_write_data_s2} : tc_capt_wdata;
   wire [BANK_SEL_W-1:0] tc_ram_bank = tc_ram_addr[BNQ_TC_WORD_ADDR_W-1:BANK_ADDR_W];
   wire [BNQ_TC_WORD_W-1:0] tc_bank_rdata[0:BANKS-1];
 
@@ -330,8 +350,8 @@ module bnq_tc_cap (
   reg tc_read_s1;
   reg [BANK_SEL_W-1:0] tc_bank_s1;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk) begin
+    if (!rst_keep_n) begin
       tc_read_s1 <= 1'b0;
       tc_bank_s1 <= {BANK_SEL_W{1'b0}};
     end else begin

@@ -2,6 +2,7 @@
 module bnq_tc_ctrl (
     clk,
     rst_n,
+    rst_keep_n,
     tc_reg_wr,
     tc_reg_rd,
     tc_reg_addr,
@@ -63,6 +64,7 @@ module bnq_tc_ctrl (
 
   input wire clk;
   input wire rst_n;
+  input wire rst_keep_n;
 
   // REGISTER PORT
   input wire tc_reg_wr;
@@ -172,8 +174,10 @@ module bnq_tc_ctrl (
   wire tc_abort_cause = tc_live && (tc_abort_write || !tc_engine_tready || tc_rate_moved);
 
   // SETTINGS REGISTERS
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  // The settings and the run state reach the memory pins through playback and capture, so they
+  // are reset synchronously from rst_keep_n. The read view below stays on rst_n.
+  always @(posedge clk) begin
+    if (!rst_keep_n) begin
       tc_len         <= {LEN_W{1'b0}};
       tc_loops       <= {LOOPS_W{1'b0}};
       tc_rate        <= BNQ_RATE_4;
@@ -203,8 +207,8 @@ module bnq_tc_ctrl (
   end
 
   // RUN STATE
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk) begin
+    if (!rst_keep_n) begin
       tc_state_q       <= STATE_IDLE;
       tc_drain_q       <= {DRAIN_W{1'b0}};
       tc_run_start     <= 1'b0;

@@ -1,7 +1,7 @@
 // Test-chip playback memory and playback sequencer.
 module bnq_tc_play (
     clk,
-    rst_n,
+    rst_keep_n,
     tc_play_ce,
     tc_play_we,
     tc_play_addr,
@@ -32,7 +32,7 @@ module bnq_tc_play (
   localparam BANK_SEL_W = BNQ_TC_WORD_ADDR_W - BANK_ADDR_W;
 
   input wire clk;
-  input wire rst_n;
+  input wire rst_keep_n;
 
   // MEMORY PORT
   input wire tc_play_ce;
@@ -80,8 +80,10 @@ module bnq_tc_play (
   wire tc_pass_end = {1'b0, tc_beat_q} == tc_len_last;
   wire tc_run_end = tc_pass_end && (tc_pass_q == tc_loops_last);
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  // The sequencer drives the memory pins, so it is reset synchronously from rst_keep_n to keep an
+  // rst_n fall from changing them between clock edges. The same holds for every flop below.
+  always @(posedge clk) begin
+    if (!rst_keep_n) begin
       tc_issuing_q   <= 1'b0;
       tc_beat_q      <= {BNQ_TC_WORD_ADDR_W{1'b0}};
       tc_pass_q      <= {LOOPS_W{1'b0}};
@@ -114,9 +116,10 @@ module bnq_tc_play (
 
   // MEMORY ACCESS
   // The sequencer owns the memory from the run start until its last read, and the port is
-  // ignored then.
-  wire tc_ram_ce = tc_issuing_q ? tc_issue : tc_play_ce;
-  wire tc_ram_we = !tc_issuing_q && tc_play_we;
+  // ignored then. An access that reaches the pins after rst_keep_n has fallen may carry state
+  // caught from logic that rst_n cleared between edges, so ce and we are gated with it.
+  wire tc_ram_ce = (tc_issuing_q ? tc_issue : tc_play_ce) && rst_keep_n;
+  wire tc_ram_we = !tc_issuing_q && tc_play_we && rst_keep_n;
   wire [BNQ_TC_WORD_ADDR_W-1:0] tc_ram_addr = tc_issuing_q ? tc_beat_q : tc_play_addr;
   wire [BANK_SEL_W-1:0] tc_ram_bank = tc_ram_addr[BNQ_TC_WORD_ADDR_W-1:BANK_ADDR_W];
   wire [BNQ_TC_WORD_W-1:0] tc_bank_rdata[0:BANKS-1];
@@ -143,8 +146,8 @@ module bnq_tc_play (
   reg tc_read_s1;
   reg [BANK_SEL_W-1:0] tc_bank_s1;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk) begin
+    if (!rst_keep_n) begin
       tc_read_s1 <= 1'b0;
       tc_bank_s1 <= {BANK_SEL_W{1'b0}};
     end else begin
@@ -171,8 +174,8 @@ module bnq_tc_play (
   reg tc_first_s1;
   reg tc_first_s2;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk) begin
+    if (!rst_keep_n) begin
       tc_beat_s1       <= 1'b0;
       tc_sof_s1        <= 1'b0;
       tc_last_s1       <= 1'b0;

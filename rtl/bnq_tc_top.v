@@ -135,6 +135,7 @@ module bnq_tc_top (
 
   // RESET
   wire tc_rst_n;
+  wire tc_keep_n;  // synchronous assertion, for the logic at the playback and capture memories
 
   // ENGINE INPUT
   wire engine_tvalid;
@@ -202,6 +203,12 @@ module bnq_tc_top (
       .rst_sync_n(tc_rst_n)
   );
 
+  bnq_rst_sync_keep u_rst_sync_keep (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rst_keep_n(tc_keep_n)
+  );
+
   // ENGINE
   // The playback memory feeds the engine for the whole run, and the input port reads not ready then.
   assign engine_tvalid = tc_play_busy ? tc_play_tvalid : s_axis_tvalid;
@@ -237,7 +244,7 @@ module bnq_tc_top (
   // AXI SLAVE
   bnq_tc_axi u_axi (
       .clk          (clk),
-      .rst_n        (tc_rst_n),
+      .rst_keep_n   (tc_keep_n),
       .s_axi_awid   (s_axi_awid),
       .s_axi_awaddr (s_axi_awaddr),
       .s_axi_awlen  (s_axi_awlen),
@@ -293,6 +300,7 @@ module bnq_tc_top (
   bnq_tc_ctrl u_ctrl (
       .clk             (clk),
       .rst_n           (tc_rst_n),
+      .rst_keep_n      (tc_keep_n),
       .tc_reg_wr       (tc_reg_wr),
       .tc_reg_rd       (tc_reg_rd),
       .tc_reg_addr     (tc_reg_addr),
@@ -329,7 +337,7 @@ module bnq_tc_top (
   // PLAYBACK
   bnq_tc_play u_play (
       .clk           (clk),
-      .rst_n         (tc_rst_n),
+      .rst_keep_n    (tc_keep_n),
       .tc_play_ce    (tc_play_ce),
       .tc_play_we    (tc_play_we),
       .tc_play_addr  (tc_play_addr),
@@ -352,6 +360,7 @@ module bnq_tc_top (
   bnq_tc_cap u_cap (
       .clk           (clk),
       .rst_n         (tc_rst_n),
+      .rst_keep_n    (tc_keep_n),
       .tc_capt_ce    (tc_capt_ce),
       .tc_capt_we    (tc_capt_we),
       .tc_capt_addr  (tc_capt_addr),

@@ -94,9 +94,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/bnq_tc_cap.v" -match "*'tc_skip'[1:0]*"
 // TEST-CHIP AXI SLAVE
 // The burst length marks the last write beat, and wlast is checked by the bound checker.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bnq_tc_axi.v" -match "*'s_axi_wlast'*"
-
-// RESETS
-// rst_n is sampled as data only by the synchronizer for the kept memories, whose two stages take
-// its edges at a clock edge on purpose.
-lint_off -rule SYNCASYNCNET -file "*rtl/bnq_top.v" -match "*'rst_n'*"
-lint_off -rule SYNCASYNCNET -file "*rtl/bnq_tc_top.v" -match "*'rst_n'*"
