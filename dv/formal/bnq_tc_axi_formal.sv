@@ -1,6 +1,6 @@
 module bnq_tc_axi_formal (
     input logic       clk,
-    input logic       rst_n,
+    input logic       rst_keep_n,
     input logic [3:0] s_axi_awid,
     input logic [7:0] s_axi_awlen,
     input logic       s_axi_awvalid,
@@ -64,12 +64,13 @@ module bnq_tc_axi_formal (
   localparam logic [3:0] WriteLimit = 4'd3;  // cycles an owed write beat waits with bready high
 
   // RESET AT THE START
-  // The slave runs on the test-chip reset alone, so the proofs start from it and keep it released.
+  // The slave runs on the synchronous reset of the logic at the memories alone, so the proofs
+  // start from it and keep it released.
   logic live_q = 1'b0;
 
   always_ff @(posedge clk) live_q <= 1'b1;
 
-  always_comb assume (rst_n == live_q);
+  always_comb assume (rst_keep_n == live_q);
 
   wire aw_take = s_axi_awvalid && s_axi_awready;
   wire w_take = s_axi_wvalid && s_axi_wready;
@@ -89,8 +90,8 @@ module bnq_tc_axi_formal (
 
   wire w_done_now = w_take && w_open_q != 2'd0 && w_count_q == w_len_q[0];
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_keep_n) begin
+    if (!rst_keep_n) begin
       r_owed_q   <= 10'd0;
       w_owed_q   <= 10'd0;
       w_bursts_q <= 3'd0;
@@ -128,8 +129,8 @@ module bnq_tc_axi_formal (
 
   wire rt_beat = rt_q && r_take && rt_ahead_q == 10'd0;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_keep_n) begin
+    if (!rst_keep_n) begin
       rt_q       <= 1'b0;
       rt_id_q    <= 4'd0;
       rt_len_q   <= 8'd0;
@@ -226,8 +227,8 @@ module bnq_tc_axi_formal (
 
   wire wt_answer = wt_q && b_take && wt_ahead_q == 3'd0;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_keep_n) begin
+    if (!rst_keep_n) begin
       wt_q       <= 1'b0;
       wt_id_q    <= 4'd0;
       wt_ahead_q <= 3'd0;
@@ -296,8 +297,8 @@ module bnq_tc_axi_formal (
   logic play_owned_q;
   logic capt_owned_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_keep_n) begin
+    if (!rst_keep_n) begin
       play_owned_q <= 1'b0;
       capt_owned_q <= 1'b0;
     end else begin
@@ -314,8 +315,8 @@ module bnq_tc_axi_formal (
   wire r_waiting = r_owed_q != 10'd0 && s_axi_rready && writes_quiet && !r_take;
   wire w_waiting = w_owed_q != 10'd0 && s_axi_wvalid && s_axi_bready && !w_take;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_keep_n) begin
+    if (!rst_keep_n) begin
       r_stall_q <= 4'd0;
       w_stall_q <= 4'd0;
     end else begin

@@ -60,6 +60,7 @@ int bnq_tc_ar(void *h, long long cycle, long long presented, int id, int addr, i
 int bnq_tc_r(void *h, long long cycle, int id, const svBitVecVal *data, int resp, int last);
 int bnq_tc_beat_addr(int addr, int len, int size, int burst, int beat);
 int bnq_tc_outstanding(void *h);
+void bnq_tc_forget(void *h, int region);
 int bnq_tc_reg(void *h, int offset);
 int bnq_tc_running(void *h, long long *done_cycle);
 long long bnq_tc_played(void *h);

@@ -1353,6 +1353,14 @@ int bnq_tc_r(void *h, long long cycle, int id, const svBitVecVal *data, int resp
   return m->errors != before;
 }
 
+/* An rst_n that cuts a write leaves each word old or new, which the model does not predict, so
+   the testbench checks the memory itself and the model stops checking its reads. */
+void bnq_tc_forget(void *h, int region) {
+  tc_model *m = h;
+  memset(m->known[region], 0, TC_MEM_BYTES);
+  if (region == MEM_CAPT) memset(m->alt_valid, 0, TC_MEM_BYTES);
+}
+
 /* Every burst answered. */
 int bnq_tc_outstanding(void *h) {
   tc_model *m = h;

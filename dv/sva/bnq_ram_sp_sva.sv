@@ -10,8 +10,14 @@ module bnq_ram_sp_sva #(
 );
 
   // CONTROLS KNOWN
+  // The controls of the kept memories come from flops with a synchronous reset, which hold no
+  // value before the first clock edge of the simulation, so that one edge is not checked.
+  bit edge_seen;
+
+  always @(posedge clk) edge_seen <= 1'b1;
+
   a_ce_known :
-  assert property (@(posedge clk) !$isunknown(ce))
+  assert property (@(posedge clk) edge_seen |-> !$isunknown(ce))
   else $error("bnq_ram_sp: ce is unknown");
 
   a_access_known :

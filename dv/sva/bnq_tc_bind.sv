@@ -1,6 +1,6 @@
 bind bnq_tc_axi bnq_tc_axi_chk u_chk (
     .clk          (clk),
-    .rst_n        (rst_n),
+    .rst_n        (rst_keep_n),
     .s_axi_awid   (s_axi_awid),
     .s_axi_awlen  (s_axi_awlen),
     .s_axi_awvalid(s_axi_awvalid),
@@ -35,7 +35,7 @@ bind bnq_tc_axi bnq_tc_axi_chk u_chk (
 
 bind bnq_tc_ctrl bnq_tc_ctrl_chk u_chk (
     .clk             (clk),
-    .rst_n           (rst_n),
+    .rst_n           (rst_n && rst_keep_n),
     .tc_engine_tready(tc_engine_tready),
     .tc_mode_rate    (tc_mode_rate),
     .tc_play_busy    (tc_play_busy),
@@ -70,7 +70,7 @@ bind bnq_tc_ctrl bnq_tc_ctrl_chk u_chk (
 
 bind bnq_tc_play bnq_tc_play_chk u_chk (
     .clk           (clk),
-    .rst_n         (rst_n),
+    .rst_n         (rst_keep_n),
     .tc_run_start  (tc_run_start),
     .tc_run_abort  (tc_run_abort),
     .tc_rate       (tc_rate),
@@ -83,7 +83,7 @@ bind bnq_tc_play bnq_tc_play_chk u_chk (
 
 bind bnq_tc_cap bnq_tc_cap_chk u_chk (
     .clk           (clk),
-    .rst_n         (rst_n),
+    .rst_n         (rst_n && rst_keep_n),
     .tc_capt_ce    (tc_capt_ce),
     .tc_own_q      (tc_own_q),
     .tc_write_s1   (tc_write_s1),

@@ -78,6 +78,10 @@ module bnq_tc_tb;
     input int last
   );
   import "DPI-C" function int bnq_tc_outstanding(input chandle h);
+  import "DPI-C" function void bnq_tc_forget(
+    input chandle h,
+    input int region
+  );
   import "DPI-C" function int bnq_tc_reg(
     input chandle h,
     input int offset
@@ -184,6 +188,7 @@ module bnq_tc_tb;
   bit rst_seen;
   longint dp_reset_cycle = -1;  // last datapath reset set while late outputs were allowed
   longint rst_release;  // cycle in which rst_n was first seen high again
+  int rst_low_edges;  // rising edges of clk since rst_n fell
 
   initial begin
     clk = 1'b0;
@@ -191,6 +196,8 @@ module bnq_tc_tb;
   end
 
   always @(posedge clk) cycle <= cycle + 1;
+
+  always @(posedge clk) rst_low_edges <= rst_n === 1'b1 ? 0 : rst_low_edges + 1;
 
   task automatic step();
     @(posedge clk);
@@ -393,9 +400,12 @@ module bnq_tc_tb;
       rst_seen = 1'b1;
       if (s_axis_tready !== 1'b0) fail("s_axis_tready not low in reset");
       if (m_axis_tvalid !== 1'b0) fail("m_axis_tvalid not low in reset");
-      if (s_axi_awready !== 1'b0 || s_axi_wready !== 1'b0 || s_axi_arready !== 1'b0)
-        fail("an AXI ready not low in reset");
-      if (s_axi_bvalid !== 1'b0 || s_axi_rvalid !== 1'b0) fail("an AXI response valid in reset");
+      // The slave's reset acts at the first or second rising edge after rst_n falls.
+      if (rst_low_edges >= 2) begin
+        if (s_axi_awready !== 1'b0 || s_axi_wready !== 1'b0 || s_axi_arready !== 1'b0)
+          fail("an AXI ready not low in reset");
+        if (s_axi_bvalid !== 1'b0 || s_axi_rvalid !== 1'b0) fail("an AXI response valid in reset");
+      end
       b_wait_q = 1'b0;
       r_wait_q = 1'b0;
       ar_wait_q = 1'b0;

@@ -1703,6 +1703,181 @@ task automatic test_axi_decerr();
   finish_test(0);
 endtask
 
+// RST_N BETWEEN CLOCK EDGES AT THE KEPT MEMORIES
+// Each case takes rst_n low at a point between two rising edges while a memory is written or read,
+// and then reads both memories back over AXI. A word that was being written must hold its old or
+// its complete new value, and every other word its old value.
+localparam realtime KeepFallDelay[4] = '{0.3, 0.9, 1.5, 1.95};
+localparam int KeepPlayWords = 384;
+localparam int KeepCaptWords = 1280;
+
+// Words back over AXI, four full beats each; the model has been told not to check them.
+task automatic read_back(input int mem, input int first, input int count, output bit [255:0] words[$]);
+  int w = 0;
+  words.delete();
+  blocking_rdata.delete();
+  blocking_rresp.delete();
+  blocking_rsample.delete();
+  full_rate_axi();
+  while (w < count) begin
+    int addr = (mem == MemPlay ? PlayBase : CaptBase) + 32 * (first + w);
+    int room = (4096 - (addr & 4095)) / 32;
+    int n = count - w;
+    if (n > 64) n = 64;
+    if (n > room) n = room;
+    queue_read(BlockingId, addr, 4 * n - 1, 3, BNQ_AXI_INCR);
+    w += n;
+  end
+  axi_wait_idle();
+  if (blocking_rdata.size() != 4 * count) begin
+    fail($sformatf("read back %0d beats of %0d", blocking_rdata.size(), 4 * count));
+    finish_test(0);
+  end
+  for (int i = 0; i < count; i++) begin
+    bit [255:0] word;
+    for (int j = 0; j < 4; j++) begin
+      word[64*j+:64] = blocking_rdata.pop_front();
+      if (blocking_rresp.pop_front() != BNQ_AXI_OKAY) fail($sformatf("read back of word %0d not OKAY", first + i));
+    end
+    words.push_back(word);
+  end
+  blocking_rsample.delete();
+endtask
+
+task automatic keep_pulse(input realtime fall_delay);
+  #(fall_delay - 0.1);
+  rst_n = 1'b0;
+  repeat (4) step();
+  rst_n = 1'b1;
+  repeat (4) step();
+endtask
+
+// Compares a memory read back with the words it held before and the words being written.
+task automatic keep_check(input string what, input bit [255:0] got[$], inout bit [255:0] old_words[$],
+                          input bit [255:0] new_words[$], input int new_first, input int must_first,
+                          output int written);
+  written = 0;
+  for (int w = 0; w < got.size(); w++) begin
+    int k = w - new_first;
+    bit in_new = k >= 0 && k < new_words.size();
+    if (in_new && got[w] == new_words[k]) begin
+      written++;
+    end else if (got[w] != old_words[w]) begin
+      fail($sformatf("%s word %0d after rst_n: %h, expected the old %h%s", what, w, got[w], old_words[w],
+                     in_new ? $sformatf(" or the new %h", new_words[k]) : ""));
+    end else if (in_new && k < must_first) begin
+      fail($sformatf("%s word %0d was written well before rst_n and holds its old value", what, w));
+    end
+    old_words[w] = got[w];
+  end
+endtask
+
+// AXI write bursts into the playback memory, driven here so that the beats taken are known.
+task automatic test_keep_axi_write();
+  /*verilator no_inline_task*/
+  bit [255:0] old_words[$];
+  bit [255:0] got[$];
+  full_rate_axi();
+  for (int w = 0; w < KeepPlayWords; w++) old_words.push_back({8{$urandom}});
+  load_words(MemPlay, 0, old_words);
+
+  foreach (KeepFallDelay[index]) begin
+    bit [255:0] new_words[$];
+    int first = 128 * $urandom_range(0, KeepPlayWords / 128 - 1) + $urandom_range(0, 64);
+    int cut = $urandom_range(24, 200);
+    int beat = 0;
+    int written;
+    for (int w = 0; w < 64; w++) new_words.push_back({8{$urandom}});
+
+    // BURST CUT BY RST_N
+    s_axi_awid = 4'd3;
+    s_axi_awaddr = 20'(PlayBase + 32 * first);
+    s_axi_awlen = 8'd255;
+    s_axi_awsize = 3'd3;
+    s_axi_awburst = 2'(BNQ_AXI_INCR);
+    s_axi_awvalid = 1'b1;
+    do @(negedge clk); while (!(rst_n === 1'b1 && s_axi_awready === 1'b1));
+    step();
+    s_axi_awvalid = 1'b0;
+    while (beat < cut) begin
+      s_axi_wdata = new_words[beat/4][64*(beat%4)+:64];
+      s_axi_wstrb = 8'hFF;
+      s_axi_wlast = 1'b0;
+      s_axi_wvalid = 1'b1;
+      @(negedge clk);
+      if (s_axi_wready === 1'b1) beat++;
+      step();
+    end
+    s_axi_wdata = new_words[beat/4][64*(beat%4)+:64];
+    keep_pulse(KeepFallDelay[index]);
+    s_axi_wvalid = 1'b0;
+
+    // CONTENTS AFTER THE RESET
+    bnq_tc_forget(model, MemPlay);
+    read_back(MemPlay, 0, KeepPlayWords, got);
+    keep_check("playback", got, old_words, new_words, first, cut / 4 - 2, written);
+    $display("case %0d: rst_n %.2f ns after the edge, %0d beats taken, %0d of 64 words written", index,
+             KeepFallDelay[index], cut, written);
+  end
+  finish_test(0);
+endtask
+
+// A capture or a compare run cut by rst_n. Capture word k is the run's output beat k, recorded
+// here from the output port.
+task automatic test_keep_run(input bit compare_on);
+  /*verilator no_inline_task*/
+  bit [255:0] play_words[$];
+  bit [255:0] capt_words[$];
+  bit [255:0] got[$];
+  bit [255:0] fill[$];
+  bit [255:0] none[$];
+  late_slack = 20000;
+  reset_run_setup(BNQ_RATE_4);
+  for (int w = RstLen; w < KeepCaptWords; w++) fill.push_back({8{$urandom}});
+  full_rate_axi();
+  load_words(MemCapt, RstLen, fill);
+  read_back(MemPlay, 0, RstLen, play_words);
+  read_back(MemCapt, 0, KeepCaptWords, capt_words);
+  random_axi();
+
+  foreach (KeepFallDelay[index]) begin
+    bit [255:0] taken[$];
+    bit recording = 1'b1;
+    int written;
+    allow_late = 1'b1;
+    start_run(RstLen, 2, BNQ_RATE_4, !compare_on, compare_on, 64, SliceQpsk);
+    fork
+      begin
+        longint first;
+        while (recording) begin
+          @(negedge clk);
+          #0.02;
+          first = bnq_tc_first_beat(model);
+          if (recording && rst_n === 1'b1 && m_axis_tvalid === 1'b1 && first >= 0 && cycle >= first + BNQ_LATENCY)
+            taken.push_back(256'({m_axis_tlast, m_axis_tuser, m_axis_tdata}));
+        end
+      end
+    join_none
+    wait_played(300 + $urandom_range(0, 400));
+    keep_pulse(KeepFallDelay[index]);
+    recording = 1'b0;
+    $display("case %0d: rst_n %.2f ns after the edge, %0d output beats taken", index, KeepFallDelay[index],
+             taken.size());
+
+    // CONTENTS AFTER THE RESET
+    bnq_tc_forget(model, MemPlay);
+    bnq_tc_forget(model, MemCapt);
+    read_back(MemPlay, 0, RstLen, got);
+    keep_check("playback", got, play_words, none, 0, 0, written);
+    read_back(MemCapt, 0, KeepCaptWords, got);
+    if (compare_on) keep_check("capture", got, capt_words, none, 0, 0, written);
+    else keep_check("capture", got, capt_words, taken, 0, taken.size() - 3, written);
+    if (!compare_on) $display("case %0d: %0d capture words written", index, written);
+    engine_setup(BNQ_RATE_4, CprDefault, 16'h1C00);
+  end
+  finish_test(0);
+endtask
+
 task automatic run_test();
   case (test_name)
     "axi_bursts": test_axi_bursts();
@@ -1743,6 +1918,9 @@ task automatic run_test();
     "commit_held_reload": test_commit_held(1);
     "tail_abort": test_tail_abort(0, TcRunTail - 1);
     "tail_edge": test_tail_abort(TcRunTail, TcRunTail);
+    "keep_axi_write": test_keep_axi_write();
+    "keep_capture": test_keep_run(1'b0);
+    "keep_compare": test_keep_run(1'b1);
     default: begin
       fail({"unknown test ", test_name});
       finish_test(0);

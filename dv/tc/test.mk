@@ -15,7 +15,8 @@ TOP_TESTS += tc_axi_bursts tc_axi_raw tc_axi_errors tc_axi_rate tc_play_m4 tc_pl
 	tc_rst_abort_m1 tc_regs tc_regs_timed tc_random_start tc_axi_hold_w tc_axi_wrap tc_axi_strobes \
 	tc_axi_partial tc_axi_decerr tc_pace_m4 tc_pace_m2 tc_pace_m1 tc_commit_keep tc_commit_rate tc_commit_pending \
 	tc_commit_pending_dp tc_cmp_16qam tc_cmp_64qam tc_restart_abort_m1 tc_restart_dp tc_start_landing \
-	tc_commit_held_short tc_commit_held_reload tc_tail_abort tc_tail_edge
+	tc_commit_held_short tc_commit_held_reload tc_tail_abort tc_tail_edge tc_keep_axi_write \
+	tc_keep_capture tc_keep_compare
 
 # AXI SLAVE
 tc_axi_bursts:
@@ -142,6 +143,17 @@ tc_tail_abort:
 
 tc_tail_edge:
 	$(call sim_test,$@,$(TC_F),$(TC_C),bnq_tc_tb,138,+TEST=tail_edge $(TC_PLUSARGS),)
+
+# RST_N BETWEEN CLOCK EDGES: during an AXI write burst into the playback memory,
+# during a capture run and during a compare run, with both memories read back.
+tc_keep_axi_write:
+	$(call sim_test,$@,$(TC_F),$(TC_C),bnq_tc_tb,181,+TEST=keep_axi_write $(TC_PLUSARGS),)
+
+tc_keep_capture:
+	$(call sim_test,$@,$(TC_F),$(TC_C),bnq_tc_tb,182,+TEST=keep_capture $(TC_PLUSARGS),)
+
+tc_keep_compare:
+	$(call sim_test,$@,$(TC_F),$(TC_C),bnq_tc_tb,183,+TEST=keep_compare $(TC_PLUSARGS),)
 
 # REGISTERS, STARTS AND REFUSALS
 tc_regs:

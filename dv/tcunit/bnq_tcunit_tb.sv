@@ -82,9 +82,19 @@ module bnq_tcunit_tb;
   logic [3:0] m_axis_tuser;
   logic m_axis_tlast;
 
+  // The units at the memories take their reset through the synchronizer, as in the test-chip top.
+  logic rst_keep_n;
+
+  bnq_rst_sync_keep u_rst_sync_keep (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rst_keep_n(rst_keep_n)
+  );
+
   bnq_tc_ctrl u_ctrl (
       .clk             (clk),
       .rst_n           (rst_n),
+      .rst_keep_n      (rst_keep_n),
       .tc_reg_wr       (tc_reg_wr),
       .tc_reg_rd       (tc_reg_rd),
       .tc_reg_addr     (tc_reg_addr),
@@ -120,7 +130,7 @@ module bnq_tcunit_tb;
 
   bnq_tc_play u_play (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_keep_n    (rst_keep_n),
       .tc_play_ce    (tc_play_ce),
       .tc_play_we    (tc_play_we),
       .tc_play_addr  (tc_play_addr),
@@ -142,6 +152,7 @@ module bnq_tcunit_tb;
   bnq_tc_cap u_cap (
       .clk           (clk),
       .rst_n         (rst_n),
+      .rst_keep_n    (rst_keep_n),
       .tc_capt_ce    (tc_capt_ce),
       .tc_capt_we    (tc_capt_we),
       .tc_capt_addr  (tc_capt_addr),
