@@ -529,8 +529,13 @@ correction is added until a commit enables a bank. While ``rst_n`` or its
 synchronizer is active, ``s_axis_tready`` is low and APB transfers wait with
 ``pready`` low. An APB access in the first cycle after ``rst_n`` rises waits
 until the synchronizer releases (two cycles) and then completes normally. In
-the test-chip build the AXI ready signals are low at the same time, and an AXI
-burst in the first cycle after that completes normally.
+the test-chip build the AXI ready signals fall at the first or second rising
+edge of ``clk`` after ``rst_n`` falls and stay low until the synchronizer
+releases, so no AXI transfer is accepted while the test-chip registers and
+memory logic are in reset. An AXI burst in the first cycle after that completes
+normally. ``rst_n``
+must stay low across at least two rising edges of ``clk``, because a shorter
+pulse can reset the registers while the logic at the kept memories misses it.
 
 ``CTRL.DP_RESET`` is the datapath reset. Take ``t`` as the cycle of the write
 that takes it from 0 to 1. A write that leaves it at 1 changes nothing. From cycle ``t+1``, ``s_axis_tready`` is low and

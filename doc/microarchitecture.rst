@@ -291,7 +291,11 @@ The units run on four resets:
 Reset                 Units
 ====================  =========================================================
 ``rst_keep_n``        The bank request registers of ``bnq_csr_apb``, and the
-                      streamer and register access flops of ``bnq_wmem``
+                      streamer and register access flops of ``bnq_wmem``. In
+                      the test-chip build a second synchronizer gives
+                      ``tc_keep_n`` to ``bnq_tc_axi``, ``bnq_tc_play``,
+                      ``bnq_tc_cap`` and the settings and run state of
+                      ``bnq_tc_ctrl``
 ``rst_sync_n``        ``bnq_csr``, ``bnq_rst_drain``, ``bnq_wmem``, ``bnq_mon``
 ``drain_dp_rst_n``    ``bnq_in``, ``bnq_mimo``, ``bnq_adapt``, ``bnq_cpr``,
                       ``bnq_mlp``, ``bnq_out``, and ``bnq_wmem`` on its
@@ -306,9 +310,11 @@ Reset units
 shift in a one. ``rst_sync_n`` is the second flop, so it rises at the second
 clock edge after ``rst_n`` rises. The unit has no parameters.
 
-``bnq_rst_sync_keep`` is two flops without a reset that shift in ``rst_n``.
-Its output ``rst_keep_n`` changes only at a clock edge, and it falls at the
-second or third edge after ``rst_n`` falls and rises at the second edge after
+``bnq_rst_sync_keep`` is two flops that shift in a one. ``rst_n`` clears the
+first asynchronously, and the second has no reset. Its output ``rst_keep_n``
+is the second flop, so it changes only at a clock edge. It falls at the first
+or second edge after ``rst_n`` falls (the second when the first flop clears
+inside the setup window of the first edge) and rises at the second edge after
 ``rst_n`` rises. The flops that drive the pins of the bank memories are reset
 synchronously from it, so an ``rst_n`` fall at any point of a cycle changes no
 pin before the next edge. The memories that the specification keeps through
@@ -327,9 +333,15 @@ from the APB state as it clears asynchronously reaches ``OP_DATA`` three
 edges after the fall, when ``rst_keep_n`` is low, and the bank ``ce`` and
 ``we`` are gated with ``rst_keep_n``, so that request writes nothing. At
 release ``rst_keep_n`` is high no later than ``rst_sync_n``, and the first bank
-request after ``rst_n`` comes two edges after ``rst_sync_n`` rises. An
-``rst_n`` pulse is seen by ``rst_keep_n`` only when it is low at two clock
-edges.
+request after ``rst_n`` comes two edges after ``rst_sync_n`` rises. A pulse of
+``rst_n`` that spans no clock edge may clear the first flop too late to be
+seen, which is why the specification asks for two edges.
+
+The general rule follows from the gate. A state that a flop on ``rst_keep_n``
+catches at the first edge after the fall, from logic that ``rst_n`` cleared
+between edges, must pass one more such flop before it reaches a write pin. It
+then reaches the pins at the second edge or later, when ``rst_keep_n`` is
+already low, and the gated ``we`` blocks it.
 
 ``bnq_rst_drain`` is a machine of three states (idle, drain, reset) with an
 age count. The timing it gives is stated under Resets above. Its flops are:
@@ -1442,7 +1454,10 @@ beat from then on (``tc_taken``), and ends the run L cycles after
 ``tc_run_abort`` masks ``tc_taken`` in its own cycle and disarms the unit, so
 no beat is taken from the cycle of the abort on, and a beat of the cycle of
 the cause is taken. A taken beat is written to
-the capture memory one cycle later, or enters ``bnq_tc_cmp``. ``tc_cap_done``
+the capture memory two cycles later, or enters ``bnq_tc_cmp``. The engine's
+``m_axis`` ports clear between edges at an ``rst_n`` fall, so the store passes
+``tc_write_s1`` and ``tc_write_s2`` before the pins, and a beat caught as they
+clear reaches the pins only after ``tc_keep_n`` has fallen. ``tc_cap_done``
 is raised 7 cycles after the end, and the state register of ``bnq_tc_ctrl``
 adds the eighth. By then every taken beat is stored and counted. An abort in
 the wait state clears the results as the start would have. An abort that
@@ -1481,7 +1496,35 @@ Each memory has one port from ``bnq_tc_axi`` to its owner, which connects it
 to the RAM whenever the run does not hold the memory. ``bnq_tc_play`` holds it
 from the cycle after ``tc_run_start`` through its last read, and
 ``bnq_tc_cap`` from the cycle after ``tc_run_start`` through the cycle of
-``tc_cap_done`` or of the abort, for a run with ``CAPTURE`` or ``COMPARE``.
+``tc_cap_done`` or of the abort, for a run with ``CAPTURE`` or ``COMPARE``,
+and for the stores still in its two write stages after an abort. The port has
+no access then, because ``RUNNING`` stays high for the run tail.
+
+The test-chip logic at the memories runs on ``tc_keep_n`` from its own
+``bnq_rst_sync_keep``, with a synchronous reset: the whole slave, the
+sequencer and read register of ``bnq_tc_play``, everything in ``bnq_tc_cap``
+but the comparator, and the settings and run state of ``bnq_tc_ctrl``. The
+``ce`` and ``we`` of both memories are gated with ``tc_keep_n``. The read view
+of ``bnq_tc_ctrl`` (``tc_reg_rdata`` and the cleared flag) and ``bnq_tc_cmp``
+reach no memory pin and stay on ``tc_rst_n``. The slave gates its ready and
+valid outputs with ``tc_keep_n``, so they fall when it does, one edge before
+its flops reset.
+
+The signals that change between edges at an ``rst_n`` fall and enter this
+logic are the engine's ``s_axis_tready``, ``mode_rate`` and ``m_axis`` ports.
+Each reaches a write pin only as follows:
+
+- ``m_axis`` sets a store, which passes two flops on ``tc_keep_n`` before the
+  capture memory's pins.
+- ``s_axis_tready`` and ``mode_rate`` reach the run machine, then
+  ``tc_run_abort`` and ``tc_run_start``, the sequencer and ``tc_own_q``. These
+  move the selects of the memory ports, but the slave has no write to a memory
+  pending while a run holds it or waits for it, so the write pins still
+  follow the slave. They reach the slave only through ``tc_<m>_busy``, which
+  is sampled when a burst is accepted, several edges before its first beat can
+  reach the word buffer.
+
+The AXI master's inputs are taken to change only at clock edges.
 
 ==================  =====  ======================================================
 Signal              Width  Timing
