@@ -7,6 +7,8 @@ module bnq_rst_sync_keep (
 
   // Only the first stage is cleared by rst_n, so the output changes only at a clock edge, and it
   // falls at the first or second edge after rst_n falls. The second stage has no reset on purpose.
+  // It may go metastable when the first stage falls just ahead of an edge, and then settles within
+  // the cycle, because its only loads are the reset tree and the memory pin gates.
   reg keep_first_q;
   reg keep_stage_q;
 
