@@ -19,6 +19,7 @@ PNR_NAME = $(call pnr_name,$(PNR_UNIT),$(PNR_PARAMS))
 # has 4,916 ports, which need about 472 um of edge, bnq_adapt_tap at nine taps 7,510 ports, and bnq_adapt
 # with both tap sets of the settings 5,569 ports, which need about 535 um).
 PNR_UTILIZATION_bnq_rst_sync := 5
+PNR_UTILIZATION_bnq_rst_sync_keep := 5
 PNR_UTILIZATION_bnq_mlp_tile := 2.5
 PNR_UTILIZATION_bnq_csr := 30
 PNR_UTILIZATION_bnq_adapt_switch := 25
@@ -107,6 +108,7 @@ pnr-eq:
 # the table of syn/pnr_units.txt, which gives the size of each and its reason.
 PNR_ROWS := \
 	bnq_rst_sync \
+	bnq_rst_sync_keep \
 	bnq_rst_drain \
 	bnq_tc_ctrl \
 	bnq_wmem \
