@@ -1,6 +1,6 @@
 bind bnq_tc_axi bnq_tc_axi_cov u_cov (
     .clk          (clk),
-    .rst_n        (rst_n),
+    .rst_n        (rst_keep_n),
     .s_axi_awburst(s_axi_awburst),
     .s_axi_awvalid(s_axi_awvalid),
     .s_axi_awready(s_axi_awready),
