@@ -27,6 +27,13 @@ module bnq_top (
   // (the bank swap of tb_corner_dp_reset) cannot pass at gate level.
   wire wmem_load_busy;
 
+  // The same holds for the bank access state that tb_bank_rmw_reset waits on.
+  generate
+    if (1) begin : u_wmem
+      wire [1:0] wmem_op_state_q;
+    end
+  endgenerate
+
   bnq_top_gates u_gates (
       .clk          (clk),
       .rst_n        (rst_n),
