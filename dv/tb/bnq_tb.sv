@@ -1014,5 +1014,6 @@ module bnq_tb;
   `include "bnq_tb_tests_review.svh"
   `include "bnq_tb_tests_clear.svh"
   `include "bnq_tb_tests_taps.svh"
+  `include "bnq_tb_tests_busy.svh"
 
 endmodule

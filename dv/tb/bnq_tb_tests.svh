@@ -615,6 +615,7 @@ task automatic run_test();
       if (!found) run_review_test(found);
       if (!found) run_clear_test(found);
       if (!found) run_taps_test(found);
+      if (!found) run_busy_test(found);
       if (!found) begin
         fail({"unknown test ", test_name});
         finish_test(0);
