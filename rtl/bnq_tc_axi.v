@@ -1,6 +1,7 @@
 // AXI4 slave of the test chip, in front of the playback and capture memories and the registers.
 module bnq_tc_axi (
     clk,
+    rst_n,
     rst_keep_n,
     s_axi_awid,
     s_axi_awaddr,
@@ -60,6 +61,7 @@ module bnq_tc_axi (
   localparam OFFSET_W = 16;
 
   input wire clk;
+  input wire rst_n;  // synchronized, falls with the pin
   input wire rst_keep_n;
 
   // WRITE ADDRESS
@@ -132,7 +134,9 @@ module bnq_tc_axi (
   // READY AFTER RESET
   // The whole slave drives the memory pins, so it is reset synchronously from rst_keep_n, and the
   // handshakes change only at clock edges. The ready and valid outputs are gated with rst_keep_n,
-  // so no transfer is taken in the cycle before the reset acts.
+  // so no transfer is taken in the cycle before the reset acts. bvalid and rvalid must be low as
+  // soon as reset is asserted, so they are also gated with rst_n, at the ports only. The slave's own
+  // handshakes stay on flops, so no path to a memory pin passes that asynchronous gate.
   reg tc_axi_live_q;
 
   always @(posedge clk) begin
@@ -255,6 +259,7 @@ module bnq_tc_axi (
   wire rd_probe_hit;
   wire wr_play_use;
   wire wr_capt_use;
+  wire wr_bvalid;
 
   bnq_tc_axi_wr u_wr (
       .clk          (clk),
@@ -265,7 +270,7 @@ module bnq_tc_axi (
       .s_axi_wstrb  (s_axi_wstrb),
       .s_axi_bid    (s_axi_bid),
       .s_axi_bresp  (s_axi_bresp),
-      .s_axi_bvalid (s_axi_bvalid),
+      .s_axi_bvalid (wr_bvalid),
       .s_axi_bready (s_axi_bready),
       .beat_valid   (aw_beat_valid),
       .beat_take    (aw_beat_take),
@@ -311,6 +316,7 @@ module bnq_tc_axi (
   wire [REG_ADDR_W-1:0] rd_reg_addr;
   wire rd_play_use;
   wire rd_capt_use;
+  wire rd_rvalid;
 
   bnq_tc_axi_rd u_rd (
       .clk          (clk),
@@ -319,7 +325,7 @@ module bnq_tc_axi (
       .s_axi_rdata  (s_axi_rdata),
       .s_axi_rresp  (s_axi_rresp),
       .s_axi_rlast  (s_axi_rlast),
-      .s_axi_rvalid (s_axi_rvalid),
+      .s_axi_rvalid (rd_rvalid),
       .s_axi_rready (s_axi_rready),
       .beat_valid   (ar_beat_valid),
       .beat_take    (ar_beat_take),
@@ -362,6 +368,10 @@ module bnq_tc_axi (
   assign tc_capt_we = wr_capt_port && wr_we;
   assign tc_capt_addr = wr_capt_port ? wr_addr : rd_addr;
   assign tc_capt_wdata = wr_wdata;
+
+  // RESPONSE VALIDS
+  assign s_axi_bvalid = rst_n && wr_bvalid;
+  assign s_axi_rvalid = rst_n && rd_rvalid;
 
   // REGISTER PORT
   assign tc_reg_wr = wr_reg_wr;

@@ -138,6 +138,9 @@ module bnq_tc_axi_wr (
 
   // RESPONSES
   reg [1:0] tc_resp_acc_q;
+  reg tc_b_wait_q;  // memory burst response held until its last word is written
+  reg [BNQ_AXI_ID_W-1:0] tc_b_wait_id_q;
+  reg [1:0] tc_b_wait_resp_q;
   reg [BNQ_AXI_ID_W-1:0] tc_b_id_q[0:B_DEPTH-1];
   reg [1:0] tc_b_resp_q[0:B_DEPTH-1];
   reg tc_b_wptr_q;
@@ -159,8 +162,11 @@ module bnq_tc_axi_wr (
   wire tc_arrive = tc_buf_pipe_q[1];
 
   // BEAT STAGE ADVANCE
-  wire tc_b_full = tc_b_count_q == B_FULL;
-  wire tc_w1_go = tc_w1_valid_q && !(tc_w1_last_q && tc_b_full) &&
+  // A held response keeps its place in the B queue, so a later last beat goes no earlier than the
+  // cycle in which the held one is queued, and responses leave in burst order.
+  wire tc_b_full = (tc_b_count_q + {1'b0, tc_b_wait_q}) == B_FULL;
+  wire tc_b_wake = tc_b_wait_q && tc_buf_release;
+  wire tc_w1_go = tc_w1_valid_q && !(tc_w1_last_q && (tc_b_full || (tc_b_wait_q && !tc_b_wake))) &&
       !(tc_w1_mem_q && tc_w1_open_q && tc_buf_valid_q && !tc_buf_release);
   wire tc_merge = tc_w1_go && tc_w1_mem_q;
   wire tc_load = tc_merge && tc_w1_open_q;
@@ -280,34 +286,50 @@ module bnq_tc_axi_wr (
   assign wr_reg_hold = tc_w1_valid_q && tc_w1_reg_q;
 
   // WRITE RESPONSES
+  // The response of a memory burst is queued in the cycle in which its last word is on the memory
+  // pins, so a response that has been given cannot be lost with its write when rst_n falls.
   wire [1:0] tc_resp_worst = (tc_w1_resp_q > tc_resp_acc_q) ? tc_w1_resp_q : tc_resp_acc_q;
-  wire tc_b_push = tc_w1_go && tc_w1_last_q;
+  wire tc_b_hold = tc_w1_go && tc_w1_last_q && tc_w1_mem_q;
+  wire tc_b_direct = tc_w1_go && tc_w1_last_q && !tc_w1_mem_q;
+  wire tc_b_direct_slot = tc_b_wptr_q ^ tc_b_wake;  // behind a response queued in the same cycle
   wire tc_b_pop = s_axi_bvalid && s_axi_bready;
 
   always @(posedge clk) begin
     if (!rst_keep_n) begin
       tc_resp_acc_q <= BNQ_AXI_OKAY;
+      tc_b_wait_q   <= 1'b0;
       tc_b_wptr_q   <= 1'b0;
       tc_b_rptr_q   <= 1'b0;
       tc_b_count_q  <= 2'd0;
     end else begin
+      if (tc_b_hold) begin
+        tc_b_wait_q <= 1'b1;
+      end else if (tc_b_wake) begin
+        tc_b_wait_q <= 1'b0;
+      end
       if (tc_w1_go) begin
         tc_resp_acc_q <= tc_w1_last_q ? BNQ_AXI_OKAY : tc_resp_worst;
       end
-      if (tc_b_push) begin
-        tc_b_wptr_q <= !tc_b_wptr_q;
-      end
+      tc_b_wptr_q <= tc_b_wptr_q ^ tc_b_wake ^ tc_b_direct;
       if (tc_b_pop) begin
         tc_b_rptr_q <= !tc_b_rptr_q;
       end
-      tc_b_count_q <= tc_b_count_q + {1'b0, tc_b_push} - {1'b0, tc_b_pop};
+      tc_b_count_q <= tc_b_count_q + {1'b0, tc_b_wake} + {1'b0, tc_b_direct} - {1'b0, tc_b_pop};
     end
   end
 
   always @(posedge clk) begin
-    if (tc_b_push) begin
-      tc_b_id_q[tc_b_wptr_q]   <= tc_w1_id_q;
-      tc_b_resp_q[tc_b_wptr_q] <= tc_resp_worst;
+    if (tc_b_hold) begin
+      tc_b_wait_id_q   <= tc_w1_id_q;
+      tc_b_wait_resp_q <= tc_resp_worst;
+    end
+    if (tc_b_wake) begin
+      tc_b_id_q[tc_b_wptr_q]   <= tc_b_wait_id_q;
+      tc_b_resp_q[tc_b_wptr_q] <= tc_b_wait_resp_q;
+    end
+    if (tc_b_direct) begin
+      tc_b_id_q[tc_b_direct_slot]   <= tc_w1_id_q;
+      tc_b_resp_q[tc_b_direct_slot] <= tc_resp_worst;
     end
   end
 

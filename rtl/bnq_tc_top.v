@@ -244,6 +244,7 @@ module bnq_tc_top (
   // AXI SLAVE
   bnq_tc_axi u_axi (
       .clk          (clk),
+      .rst_n        (tc_rst_n),
       .rst_keep_n   (tc_keep_n),
       .s_axi_awid   (s_axi_awid),
       .s_axi_awaddr (s_axi_awaddr),

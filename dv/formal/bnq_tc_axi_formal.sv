@@ -1,5 +1,6 @@
 module bnq_tc_axi_formal (
     input logic       clk,
+    input logic       rst_n,
     input logic       rst_keep_n,
     input logic [3:0] s_axi_awid,
     input logic [7:0] s_axi_awlen,
@@ -53,7 +54,11 @@ module bnq_tc_axi_formal (
     input logic       wr_w1_valid,
     input logic       wr_w1_last,
     input logic [3:0] wr_w1_id,
-    input logic       wr_b_push,
+    input logic       wr_b_hold,
+    input logic       wr_b_direct,
+    input logic       wr_b_wake,
+    input logic       wr_b_wait,
+    input logic [3:0] wr_b_wait_id,
     input logic [1:0] wr_b_count,
     input logic       wr_b_wptr,
     input logic       wr_b_rptr,
@@ -64,13 +69,13 @@ module bnq_tc_axi_formal (
   localparam logic [3:0] WriteLimit = 4'd3;  // cycles an owed write beat waits with bready high
 
   // RESET AT THE START
-  // The slave runs on the synchronous reset of the logic at the memories alone, so the proofs
-  // start from it and keep it released.
+  // The proofs start from the synchronous reset of the logic at the memories and keep both resets
+  // released.
   logic live_q = 1'b0;
 
   always_ff @(posedge clk) live_q <= 1'b1;
 
-  always_comb assume (rst_keep_n == live_q);
+  always_comb assume (rst_keep_n == live_q && rst_n == live_q);
 
   wire aw_take = s_axi_awvalid && s_axi_awready;
   wire w_take = s_axi_wvalid && s_axi_wready;
@@ -223,7 +228,7 @@ module bnq_tc_axi_formal (
   logic [2:0] wt_ahead_q;  // responses owed to earlier bursts
   logic [9:0] wt_beats_q;  // beats still owed to this burst and the earlier ones
   logic wt_done_q;  // its last beat has been taken
-  logic [2:0] wt_stage_q;  // waiting, active, last beat in the beat stage, response queued
+  logic [2:0] wt_stage_q;  // waiting, active, last beat in the beat stage, response held, queued
 
   wire wt_answer = wt_q && b_take && wt_ahead_q == 3'd0;
 
@@ -247,7 +252,9 @@ module bnq_tc_axi_formal (
     end else begin
       if (wt_stage_q == 3'd1 && aw_load) wt_stage_q <= 3'd2;
       if (wt_stage_q == 3'd2 && w_take && aw_beat_last) wt_stage_q <= 3'd3;
-      if (wt_stage_q == 3'd3 && wr_b_push) wt_stage_q <= 3'd4;
+      if (wt_stage_q == 3'd3 && wr_b_hold) wt_stage_q <= 3'd4;
+      if (wt_stage_q == 3'd3 && wr_b_direct) wt_stage_q <= 3'd5;
+      if (wt_stage_q == 3'd4 && wr_b_wake) wt_stage_q <= 3'd5;
       if (wt_answer) wt_q <= 1'b0;
       if (b_take && wt_ahead_q != 3'd0) wt_ahead_q <= wt_ahead_q - 3'd1;
       if (w_take && wt_beats_q != 10'd0) begin
@@ -267,24 +274,27 @@ module bnq_tc_axi_formal (
     if (live_q) begin
 `ifdef AXI_WRITE_RESPONSE
       assert (w_owed_q == aw_pend_owed + aw_act_owed);
-      assert (w_bursts_q == 3'(aw_pend_valid) + 3'(aw_act_valid) + 3'(w1_answer) + 3'(wr_b_count));
-      assert (b_ready_q == 3'(w1_answer) + 3'(wr_b_count));
-      assert (wr_b_count <= 2'd2 && (wr_b_wptr ^ wr_b_rptr) == wr_b_count[0]);
+      assert (w_bursts_q == 3'(aw_pend_valid) + 3'(aw_act_valid) + 3'(w1_answer) + 3'(wr_b_wait) +
+              3'(wr_b_count));
+      assert (b_ready_q == 3'(w1_answer) + 3'(wr_b_wait) + 3'(wr_b_count));
+      assert (3'(wr_b_count) + 3'(wr_b_wait) <= 3'd2 && (wr_b_wptr ^ wr_b_rptr) == wr_b_count[0]);
       assert (w_open_q == 2'(aw_pend_valid) + 2'(aw_act_valid));
       if (aw_act_valid) assert (w_len_q[0] >= aw_act_left && w_count_q == w_len_q[0] - aw_act_left);
       if (aw_act_valid && aw_pend_valid) assert (w_len_q[1] == aw_pend_len);
       if (!aw_act_valid) assert (w_count_q == 8'd0 && (!aw_pend_valid || w_len_q[0] == aw_pend_len));
       if (wt_q) begin
-        assert (wt_stage_q >= 3'd1 && wt_stage_q <= 3'd4 && wt_done_q == (wt_stage_q >= 3'd3));
+        assert (wt_stage_q >= 3'd1 && wt_stage_q <= 3'd5 && wt_done_q == (wt_stage_q >= 3'd3));
         if (wt_stage_q == 3'd1)
           assert (aw_pend_valid && aw_pend_id == wt_id_q && wt_beats_q == w_owed_q &&
-                  wt_ahead_q == 3'(aw_act_valid) + 3'(w1_answer) + 3'(wr_b_count));
+                  wt_ahead_q == 3'(aw_act_valid) + 3'(w1_answer) + 3'(wr_b_wait) + 3'(wr_b_count));
         if (wt_stage_q == 3'd2)
           assert (aw_act_valid && aw_act_id == wt_id_q && wt_beats_q == aw_act_owed &&
-                  wt_ahead_q == 3'(w1_answer) + 3'(wr_b_count));
+                  wt_ahead_q == 3'(w1_answer) + 3'(wr_b_wait) + 3'(wr_b_count));
         if (wt_stage_q == 3'd3) assert (w1_answer && wr_w1_id == wt_id_q && wt_beats_q == 10'd0 &&
+                                        wt_ahead_q == 3'(wr_b_wait) + 3'(wr_b_count));
+        if (wt_stage_q == 3'd4) assert (wr_b_wait && wr_b_wait_id == wt_id_q && wt_beats_q == 10'd0 &&
                                         wt_ahead_q == 3'(wr_b_count));
-        if (wt_stage_q == 3'd4) assert (wt_ahead_q < 3'(wr_b_count) && wr_b_id[wr_b_entry] == wt_id_q &&
+        if (wt_stage_q == 3'd5) assert (wt_ahead_q < 3'(wr_b_count) && wr_b_id[wr_b_entry] == wt_id_q &&
                                         wt_beats_q == 10'd0);
       end
 `endif

@@ -1,6 +1,7 @@
 module bnq_tc_axi_chk (
     input logic        clk,
     input logic        rst_n,
+    input logic        rst_keep_n,
     input logic [ 3:0] s_axi_awid,
     input logic [ 7:0] s_axi_awlen,
     input logic        s_axi_awvalid,
@@ -104,8 +105,12 @@ module bnq_tc_axi_chk (
 
   // READY IN RESET
   a_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !s_axi_awready && !s_axi_wready && !s_axi_arready)
+  assert property (@(posedge clk) !rst_keep_n |-> !s_axi_awready && !s_axi_wready && !s_axi_arready)
   else $error("bnq_tc_axi: a ready signal is high in reset");
+
+  a_valid_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_axi_bvalid && !s_axi_rvalid)
+  else $error("bnq_tc_axi: bvalid or rvalid is high in reset");
 
   a_no_x :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(

@@ -1,6 +1,7 @@
 bind bnq_tc_axi bnq_tc_axi_chk u_chk (
     .clk          (clk),
-    .rst_n        (rst_keep_n),
+    .rst_n        (rst_n && rst_keep_n),
+    .rst_keep_n   (rst_keep_n),
     .s_axi_awid   (s_axi_awid),
     .s_axi_awlen  (s_axi_awlen),
     .s_axi_awvalid(s_axi_awvalid),

@@ -75,6 +75,7 @@ module bnq_tc_axi_tb;
   // DEVICE UNDER TEST
   bnq_tc_axi u_axi (
       .clk          (clk),
+      .rst_n        (rst_n),
       .rst_keep_n   (rst_n),
       .s_axi_awid   (s_axi_awid),
       .s_axi_awaddr (s_axi_awaddr),
