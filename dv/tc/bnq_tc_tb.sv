@@ -400,12 +400,10 @@ module bnq_tc_tb;
       rst_seen = 1'b1;
       if (s_axis_tready !== 1'b0) fail("s_axis_tready not low in reset");
       if (m_axis_tvalid !== 1'b0) fail("m_axis_tvalid not low in reset");
+      if (s_axi_bvalid !== 1'b0 || s_axi_rvalid !== 1'b0) fail("an AXI response valid in reset");
       // The slave's reset acts at the first or second rising edge after rst_n falls.
-      if (rst_low_edges >= 2) begin
-        if (s_axi_awready !== 1'b0 || s_axi_wready !== 1'b0 || s_axi_arready !== 1'b0)
-          fail("an AXI ready not low in reset");
-        if (s_axi_bvalid !== 1'b0 || s_axi_rvalid !== 1'b0) fail("an AXI response valid in reset");
-      end
+      if (rst_low_edges >= 2 && (s_axi_awready !== 1'b0 || s_axi_wready !== 1'b0 || s_axi_arready !== 1'b0))
+        fail("an AXI ready not low in reset");
       b_wait_q = 1'b0;
       r_wait_q = 1'b0;
       ar_wait_q = 1'b0;

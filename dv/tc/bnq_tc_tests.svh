@@ -1878,6 +1878,152 @@ task automatic test_keep_run(input bit compare_on);
   finish_test(0);
 endtask
 
+// A one-byte write to word 0 of the playback memory, cut by rst_n in the cycles after its W
+// handshake. A word whose write response was taken before the fall must hold the new byte.
+localparam int KeepPartialCycles = 10;
+localparam int KeepPartialLane = 5;
+
+task automatic test_keep_axi_partial();
+  /*verilator no_inline_task*/
+  int answered = 0;
+  int written = 0;
+  full_rate_axi();
+
+  for (int after = 0; after <= KeepPartialCycles; after++) begin
+    foreach (KeepFallDelay[index]) begin
+      bit [255:0] old_word = {8{$urandom}};
+      bit [255:0] new_word = old_word;
+      bit [255:0] old_words[$];
+      bit [255:0] got[$];
+      bit [7:0] value = 8'($urandom);
+      bit aw_done = 1'b0;
+      bit w_done = 1'b0;
+      bit b_done = 1'b0;
+      if (value == old_word[8*KeepPartialLane+:8]) value = ~value;
+      new_word[8*KeepPartialLane+:8] = value;
+      old_words.push_back(old_word);
+      load_words(MemPlay, 0, old_words);
+
+      // WRITE OF ONE BYTE
+      s_axi_awid = 4'd6;
+      s_axi_awaddr = 20'(PlayBase + KeepPartialLane);
+      s_axi_awlen = 8'd0;
+      s_axi_awsize = 3'd0;
+      s_axi_awburst = 2'(BNQ_AXI_INCR);
+      s_axi_awvalid = 1'b1;
+      s_axi_wdata = {$urandom, $urandom};
+      s_axi_wdata[8*KeepPartialLane+:8] = value;
+      s_axi_wstrb = 8'h1 << KeepPartialLane;
+      s_axi_wlast = 1'b1;
+      s_axi_wvalid = 1'b1;
+      while (!w_done) begin
+        @(negedge clk);
+        if (s_axi_awvalid && s_axi_awready === 1'b1) aw_done = 1'b1;
+        if (s_axi_wvalid && s_axi_wready === 1'b1) w_done = 1'b1;
+        step();
+        if (aw_done) s_axi_awvalid = 1'b0;
+      end
+      s_axi_wvalid = 1'b0;
+
+      // RST_N AFTER THE HANDSHAKE
+      for (int c = 0; c < after; c++) begin
+        @(negedge clk);
+        if (s_axi_bvalid === 1'b1 && s_axi_bready === 1'b1) b_done = 1'b1;
+        step();
+      end
+      keep_pulse(KeepFallDelay[index]);
+      if (b_done) aw_issued++;
+
+      // WORD AFTER THE RESET
+      bnq_tc_forget(model, MemPlay);
+      read_back(MemPlay, 0, 1, got);
+      if (got[0] == new_word) written++;
+      if (b_done) answered++;
+      if (got[0] != new_word && (b_done || got[0] != old_word))
+        fail($sformatf("rst_n %0d cycles after the W handshake, %.2f ns after the edge: word %h, old %h, new %h, %s",
+                       after, KeepFallDelay[index], got[0], old_word, new_word,
+                       b_done ? "response taken" : "no response"));
+    end
+  end
+  if (answered == 0) fail("no write response was taken before rst_n in any case");
+  $display("%0d cases, %0d answered before rst_n, %0d written", (KeepPartialCycles + 1) * 4, answered, written);
+  finish_test(0);
+endtask
+
+// bvalid and rvalid held by a low bready and rready, then rst_n between clock edges. Both valids
+// are checked just after the fall and on both sides of every edge while rst_n is low.
+task automatic test_axi_rst_valid();
+  /*verilator no_inline_task*/
+  full_rate_axi();
+  foreach (KeepFallDelay[index]) begin
+    int waited = 0;
+    bit aw_done = 1'b0;
+    bit w_done = 1'b0;
+    bit ar_done = 1'b0;
+    bready_pct = 0;
+    rready_pct = 0;
+
+    // RESPONSES HELD
+    s_axi_awid = 4'd7;
+    s_axi_awaddr = 20'(PlayBase + 32 * index);
+    s_axi_awlen = 8'd0;
+    s_axi_awsize = 3'd3;
+    s_axi_awburst = 2'(BNQ_AXI_INCR);
+    s_axi_awvalid = 1'b1;
+    s_axi_wdata = {$urandom, $urandom};
+    s_axi_wstrb = 8'hFF;
+    s_axi_wlast = 1'b1;
+    s_axi_wvalid = 1'b1;
+    s_axi_arid = 4'd8;
+    s_axi_araddr = 20'(CaptBase + 32 * index);
+    s_axi_arlen = 8'd3;
+    s_axi_arsize = 3'd3;
+    s_axi_arburst = 2'(BNQ_AXI_INCR);
+    s_axi_arvalid = 1'b1;
+    while (!(s_axi_bvalid === 1'b1 && s_axi_rvalid === 1'b1)) begin
+      @(negedge clk);
+      if (s_axi_awvalid && s_axi_awready === 1'b1) aw_done = 1'b1;
+      if (s_axi_wvalid && s_axi_wready === 1'b1) w_done = 1'b1;
+      if (s_axi_arvalid && s_axi_arready === 1'b1) ar_done = 1'b1;
+      step();
+      if (aw_done) s_axi_awvalid = 1'b0;
+      if (w_done) s_axi_wvalid = 1'b0;
+      if (ar_done) s_axi_arvalid = 1'b0;
+      if (++waited > 40) begin
+        fail("bvalid and rvalid never both high");
+        finish_test(0);
+      end
+    end
+
+    // FALL BETWEEN EDGES
+    #(KeepFallDelay[index] - 0.1);
+    rst_n = 1'b0;
+    #0.01;
+    if (s_axi_bvalid !== 1'b0 || s_axi_rvalid !== 1'b0)
+      fail($sformatf("bvalid %b rvalid %b just after rst_n fell %.2f ns after the edge", s_axi_bvalid,
+                     s_axi_rvalid, KeepFallDelay[index]));
+    if (KeepFallDelay[index] < 1.97) #(1.97 - KeepFallDelay[index]);
+    for (int edge_index = 1; edge_index <= 4; edge_index++) begin
+      if (s_axi_bvalid !== 1'b0 || s_axi_rvalid !== 1'b0)
+        fail($sformatf("bvalid %b rvalid %b just before edge %0d of rst_n low", s_axi_bvalid, s_axi_rvalid,
+                       edge_index));
+      @(posedge clk);
+      #0.01;
+      if (s_axi_bvalid !== 1'b0 || s_axi_rvalid !== 1'b0)
+        fail($sformatf("bvalid %b rvalid %b just after edge %0d of rst_n low", s_axi_bvalid, s_axi_rvalid,
+                       edge_index));
+      #1.96;
+    end
+    @(posedge clk);
+    #0.1;
+    rst_n = 1'b1;
+    full_rate_axi();
+    repeat (4) step();
+  end
+  bnq_tc_forget(model, MemPlay);
+  finish_test(0);
+endtask
+
 task automatic run_test();
   case (test_name)
     "axi_bursts": test_axi_bursts();
@@ -1921,6 +2067,8 @@ task automatic run_test();
     "keep_axi_write": test_keep_axi_write();
     "keep_capture": test_keep_run(1'b0);
     "keep_compare": test_keep_run(1'b1);
+    "keep_axi_partial": test_keep_axi_partial();
+    "axi_rst_valid": test_axi_rst_valid();
     default: begin
       fail({"unknown test ", test_name});
       finish_test(0);

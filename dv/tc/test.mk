@@ -16,7 +16,7 @@ TOP_TESTS += tc_axi_bursts tc_axi_raw tc_axi_errors tc_axi_rate tc_play_m4 tc_pl
 	tc_axi_partial tc_axi_decerr tc_pace_m4 tc_pace_m2 tc_pace_m1 tc_commit_keep tc_commit_rate tc_commit_pending \
 	tc_commit_pending_dp tc_cmp_16qam tc_cmp_64qam tc_restart_abort_m1 tc_restart_dp tc_start_landing \
 	tc_commit_held_short tc_commit_held_reload tc_tail_abort tc_tail_edge tc_keep_axi_write \
-	tc_keep_capture tc_keep_compare
+	tc_keep_capture tc_keep_compare tc_keep_axi_partial tc_axi_rst_valid
 
 # AXI SLAVE
 tc_axi_bursts:
@@ -154,6 +154,14 @@ tc_keep_capture:
 
 tc_keep_compare:
 	$(call sim_test,$@,$(TC_F),$(TC_C),bnq_tc_tb,183,+TEST=keep_compare $(TC_PLUSARGS),)
+
+# A one-byte write whose read-modify-write is cut by rst_n in each cycle after its W handshake.
+tc_keep_axi_partial:
+	$(call sim_test,$@,$(TC_F),$(TC_C),bnq_tc_tb,184,+TEST=keep_axi_partial $(TC_PLUSARGS),)
+
+# bvalid and rvalid held high, then rst_n between clock edges.
+tc_axi_rst_valid:
+	$(call sim_test,$@,$(TC_F),$(TC_C),bnq_tc_tb,185,+TEST=axi_rst_valid $(TC_PLUSARGS),)
 
 # REGISTERS, STARTS AND REFUSALS
 tc_regs:
