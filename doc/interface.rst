@@ -542,11 +542,13 @@ rises (cycle ``r``) waits until the synchronizer releases (two cycles) and
 then completes normally (a write in ``r+3``). The datapath leaves its reset
 one cycle after the registers, so ``s_axis_tready`` is high no earlier than
 ``r+5``, and a ``CTRL.ENABLE`` written before then opens the input in
-``r+5``. In the test-chip build the AXI ready signals fall at the first or
-second rising edge of ``clk`` after ``rst_n`` falls and stay low until the
+``r+5``. In the test-chip build ``s_axi_bvalid`` and ``s_axi_rvalid`` fall
+with ``rst_n``, the AXI ready signals fall at the first or second rising edge
+of ``clk`` after ``rst_n`` falls, and all of them stay low until the
 synchronizer releases, so no AXI transfer is accepted while the test-chip
-registers and memory logic are in reset. An AXI burst in the first cycle
-after that completes normally. ``rst_n`` must stay low across at least two
+registers and memory logic are in reset. A memory write whose response was
+given before ``rst_n`` fell is kept in the memory through the reset. An AXI
+burst in the first cycle after that completes normally. ``rst_n`` must stay low across at least two
 rising edges of ``clk``, because a shorter pulse can reset the registers
 while the logic at the kept memories misses it.
 
@@ -647,9 +649,9 @@ Armed snapshot (``SNAP_WAIT``)         Disarmed                      Disarmed at
 Test-chip registers                    0                             Kept, except that a run is aborted (see
                                                                      `Runs`_)
 Playback and capture memories          Kept                          Kept
-AXI slave                              Ready signals low as above,   Works throughout
-                                       bursts in progress dropped
-                                       without a response
+AXI slave                              Ready and valid signals low   Works throughout
+                                       as above, bursts in progress
+                                       dropped without a response
 =====================================  ============================  ==========================================
 
 AGC

@@ -339,8 +339,14 @@ data and direction) are on ``rst_keep_n`` as well. A request that they catch
 from the APB state as it clears asynchronously reaches ``OP_DATA`` three
 edges after the fall, when ``rst_keep_n`` is low, and the bank ``ce`` and
 ``we`` are gated with ``rst_keep_n``, so that request writes nothing. At
-release ``rst_keep_n`` is high no later than ``rst_sync_n``, and the first bank
-request after ``rst_n`` comes two edges after ``rst_sync_n`` rises. A pulse of
+release the two synchronizers sample the rising ``rst_n`` in separate first
+flops, so ``rst_keep_n`` and ``rst_sync_n`` rise within one edge of each
+other. The first bank request after ``rst_n`` is taken into ``csr_wm_req_q``
+at the second edge after ``rst_sync_n`` rises, so ``rst_keep_n`` is high at
+least one edge before it. In the test-chip build the slave's first
+register read is in the fourth cycle after ``tc_keep_n`` rises (one edge for
+``tc_axi_live_q``, then the AR handshake and the active burst register), when
+``tc_rst_n`` has been high for at least two edges. A pulse of
 ``rst_n`` that spans no clock edge may clear the first flop too late to be
 seen, which is why the specification asks for two edges.
 
@@ -1530,7 +1536,10 @@ but the comparator, and the settings and run state of ``bnq_tc_ctrl``. The
 of ``bnq_tc_ctrl`` (``tc_reg_rdata`` and the cleared flag) and ``bnq_tc_cmp``
 reach no memory pin and stay on ``tc_rst_n``. The slave gates its ready and
 valid outputs with ``tc_keep_n``, so they fall when it does, one edge before
-its flops reset.
+its flops reset. ``s_axi_bvalid`` and ``s_axi_rvalid`` are also gated with
+``tc_rst_n`` at the ports, so they fall with ``rst_n`` as AXI requires. The
+slave's own pops still use the valids before that gate, so no path to a
+memory pin passes it.
 
 The signals that change between edges at an ``rst_n`` fall and enter this
 logic are the engine's ``s_axis_tready``, ``mode_rate`` and ``m_axis`` ports.
@@ -1540,13 +1549,41 @@ Each reaches a write pin only as follows:
   capture memory's pins.
 - ``s_axis_tready`` and ``mode_rate`` reach the run machine, then
   ``tc_run_abort`` and ``tc_run_start``, the sequencer and ``tc_own_q``. These
-  move the selects of the memory ports, but the slave has no write to a memory
-  pending while a run holds it or waits for it, so the write pins still
-  follow the slave. They reach the slave only through ``tc_<m>_busy``, which
-  is sampled when a burst is accepted, several edges before its first beat can
-  reach the word buffer.
+  move the selects of the memory ports, but ``tc_own_q`` moves one edge after
+  ``tc_run_start``, which already requires the memory to be idle, so the write
+  pins still follow the slave. They reach the slave only through
+  ``tc_<m>_busy``, which is sampled when a burst is accepted, several edges
+  before its first beat can reach the word buffer.
 
-The AXI master's inputs are taken to change only at clock edges.
+AXI lets the master drop its valid signals between edges when reset is
+asserted, so its inputs can also change at an ``rst_n`` fall. They pass at
+least two flops on ``tc_keep_n`` before a write pin:
+
+- A W handshake sets the beat stage, whose beat enters the word buffer at the
+  next edge, and only the word buffer drives ``we`` and the write address and
+  data.
+- An AW or AR handshake sets the pending burst register, then the active
+  burst register. An AR burst reaches ``we`` only through the early write of
+  a buffered word that it reads.
+- ``bready`` reaches the B queue count, which acts through the beat stage.
+  ``rready`` reaches the read credit, which starts only reads.
+
+A state caught at the first edge after the fall can start a read of the old
+word in the next cycle, but ``we`` in that cycle comes from the word buffer
+alone, and the buffer is valid whenever it writes, so the read's address
+select is then clean.
+
+The slave gives the response of a memory burst only once its last word is on
+the memory pins. The last beat leaves the beat stage into ``tc_b_wait_q``,
+which is pushed into the B queue in the cycle of the word buffer's closing
+write (``tc_b_wake``). That write is taken at the edge that ends its cycle,
+from flops that were loaded while ``rst_n`` was high, so a write whose
+response the master has taken is in the memory. The held response counts
+against the B queue's two entries, and a later last beat goes no earlier than
+the cycle in which the held response is pushed, so responses leave in burst
+order. A burst of full words still moves one beat a clock, and its response
+comes one cycle later than it would from the beat stage. A partial word
+waits for its read-modify-write, three cycles more.
 
 ==================  =====  ======================================================
 Signal              Width  Timing
