@@ -1303,7 +1303,9 @@ progress, the first beat is read in cycle ``a+2`` and each later beat one
 cycle after the one before while ``rready`` stays high and no write beat
 reaches the registers in the same cycle. A write beat reaches
 a register in the cycle after its W handshake, while the B channel has room
-for the burst's response. Software and the
+for the burst's response. The response of a memory burst holds its place in
+the B channel from its last beat until its last word is written, and only
+then is it given. Software and the
 testbench can therefore time a status bit to the cycle.
 
 Both memories are built of one-port macros of 256-bit words. A write of fewer
