@@ -63,7 +63,28 @@ module bnq_csr_epoch (
   wire [BNQ_CFG_W-1:0] csr_cfg_other = csr_epoch_q ? csr_cfg0 : csr_cfg1;
   wire csr_current_mlp_en = csr_cfg_current[BNQ_CFG_MLP_EN];
 
-  assign csr_busy = csr_pending_q || csr_flight_q;
+  // DATAPATH RESET STATUS
+  // STATUS.DP_RESET rises with CTRL.DP_RESET and falls only when the drain lets the input go, which can
+  // be up to 257 cycles after CTRL.DP_RESET is cleared. The input is also held after rst_n, so the flag
+  // keeps that hold out of the status.
+  reg csr_dp_status_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_dp_status_q <= 1'b0;
+    end else begin
+      csr_dp_status_q <= csr_ctrl_dp_reset_next || (csr_dp_status_q && drain_hold);
+    end
+  end
+
+  assign csr_dp_status = csr_dp_status_q && drain_hold;
+
+  // With the MLP off, a flight held through a datapath reset ends in the first cycle in which
+  // STATUS.DP_RESET reads 0, because slots of the old parity still run in the drain until then. The
+  // end is taken from drain_hold in that same cycle so that BUSY and STATUS.DP_RESET fall together.
+  wire csr_drain_end = csr_dp_status_q && !drain_hold && !csr_current_mlp_en;
+
+  assign csr_busy = csr_pending_q || (csr_flight_q && !csr_drain_end);
   assign csr_accept = csr_commit_go && !csr_busy && !csr_check_range_bad && !csr_check_budget_bad;
 
   // BANK LOCKS
@@ -81,7 +102,8 @@ module bnq_csr_epoch (
 
   // EPOCHS
   // A datapath reset ends the change in flight. The MLP then reloads under a
-  // K window when the current set enables it, and BUSY covers that.
+  // K window when the current set enables it, and BUSY covers that. Otherwise
+  // BUSY keeps its value until the drain ends.
   wire csr_land = in_land && csr_land_ok;
 
   always @(posedge clk or negedge rst_n) begin
@@ -104,13 +126,15 @@ module bnq_csr_epoch (
 
       // BUSY holds while the datapath reset is on and is decided when it ends.
       if (csr_ctrl_dp_reset_q && !csr_ctrl_dp_reset_next) begin
-        csr_flight_q <= csr_current_mlp_en;
+        csr_flight_q <= csr_current_mlp_en || csr_flight_q;
         csr_flight_land_q <= 1'b0;
       end else if (csr_ctrl_dp_reset_q) begin
         csr_flight_q <= csr_flight_q;
       end else if (csr_land) begin
         csr_flight_q <= 1'b1;
         csr_flight_land_q <= 1'b1;
+      end else if (csr_drain_end) begin
+        csr_flight_q <= 1'b0;
       end else if (out_epoch_done && !csr_done_skip_q) begin
         csr_flight_q <= 1'b0;
         csr_flight_land_q <= 1'b0;
@@ -127,22 +151,6 @@ module bnq_csr_epoch (
       end
     end
   end
-
-  // DATAPATH RESET STATUS
-  // STATUS.DP_RESET rises with CTRL.DP_RESET and falls only when the drain lets the input go, which can
-  // be up to 257 cycles after CTRL.DP_RESET is cleared. The input is also held after rst_n, so the flag
-  // keeps that hold out of the status.
-  reg csr_dp_status_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      csr_dp_status_q <= 1'b0;
-    end else begin
-      csr_dp_status_q <= csr_ctrl_dp_reset_next || (csr_dp_status_q && drain_hold);
-    end
-  end
-
-  assign csr_dp_status = csr_dp_status_q && drain_hold;
 
   assign csr_epoch = csr_epoch_q;
   assign csr_pending = csr_pending_q;
