@@ -1114,15 +1114,17 @@ module bnq_csr_tb;
     join
     first_slot_done();
 
-    // In flight without a network: BUSY falls when DP_RESET returns to 0.
+    // In flight without a network: BUSY is kept through the drain and falls with STATUS.DP_RESET.
+    wait_status_low();
     commit(1'b0, refused);
     pulse(in_land);
-    wr(16'h004, 32'h2);
+    ctrl_at(tb_cycle + 2, 32'h2);
     rd(16'h00C, data);
     check(data[0] === 1'b1, "BUSY held during the datapath reset");
-    wr(16'h004, 32'h0);
-    rd(16'h00C, data);
-    check(data[1:0] === 2'b00, "BUSY falls at once without a network");
+    ctrl_at(obs_set + 10, 32'h0);
+    busy_at(obs_clear + 2, 1'b1, "BUSY kept after the clearing write without a network");
+    busy_at(obs_set + 256, 1'b1, "BUSY kept near the end of the drain");
+    busy_at(obs_set + 259, 1'b0, "BUSY falls with STATUS.DP_RESET without a network");
     first_slot_done();
 
     // With the network on, BUSY lasts until the reload window is out.
@@ -1138,6 +1140,7 @@ module bnq_csr_tb;
     check(data[1:0] === 2'b01, "BUSY after the datapath reset with the network on");
     check(csr_land_ok === 1'b0, "no landing during the reload");
     wr(16'h400, 32'h0, 1'b1);
+    wait_status_low();
     pulse(out_epoch_done);
     rd(16'h00C, data);
     check(data[1:0] === 2'b00, "BUSY falls with the reload window");
@@ -1159,6 +1162,7 @@ module bnq_csr_tb;
     check(csr_land_ok === 1'b0, "landing held until the reload window is out");
     check(csr_taps0 === taps_before0 && csr_taps1 === taps_before1,
           "datapath reset changed a tap set");
+    wait_status_low();
     pulse(out_epoch_done);
     land_and_finish();
     clear_err();
@@ -1197,6 +1201,18 @@ module bnq_csr_tb;
           "%s: read sampled in cycle %0d, not %0d", what, obs_read_sample, cycle));
     check(data[6] === expected, $sformatf(
           "%s: STATUS.DP_RESET %b in cycle %0d, expected %b", what, data[6], cycle, expected));
+  endtask
+
+  // STATUS read in the given cycle, with BUSY and DP_RESET both expected to read busy_expected and
+  // PENDING 0.
+  task automatic busy_at(input longint cycle, input logic busy_expected, input string what);
+    logic [31:0] data;
+    to_cycle(cycle - 1);
+    rd(BNQ_REG_STATUS, data);
+    check(obs_read_sample == cycle, $sformatf(
+          "%s: read sampled in cycle %0d, not %0d", what, obs_read_sample, cycle));
+    check(data[0] === busy_expected && data[1] === 1'b0 && data[6] === busy_expected, $sformatf(
+          "%s: STATUS %h in cycle %0d", what, data, cycle));
   endtask
 
   task automatic wait_status_low();

@@ -152,6 +152,11 @@ module bnq_csr_chk (
   ))
   else $error("bnq_csr: STATUS.DP_RESET rose without a write that sets DP_RESET");
 
+  // Slots of the old parity can still run until STATUS.DP_RESET falls, so BUSY must not fall before.
+  a_busy_kept_in_dp_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_busy && csr_dp_status |=> csr_busy || !csr_dp_status)
+  else $error("bnq_csr: STATUS.BUSY fell while STATUS.DP_RESET is still 1");
+
   a_irq_level :
   assert property (@(posedge clk) disable iff (!rst_n) irq == |(csr_err_q & csr_irq_en_q))
   else $error("bnq_csr: irq does not follow ERR and IRQ_EN");
