@@ -589,7 +589,11 @@ accepted then sets it. From the cycle after the write that clears
 - every loop starts as with ``RESTART``;
 - if the MLP is enabled, the active bank is reloaded under the K window
   counted from the first data slot, and ``STATUS.BUSY`` stays set until that
-  window's last beat has left; otherwise ``BUSY`` falls at once;
+  window's last beat has left. Otherwise ``BUSY`` keeps its value until
+  ``STATUS.DP_RESET`` falls, because the drain can still hold slots of the
+  epoch before, and reads 0 from the first cycle in which ``STATUS.DP_RESET``
+  reads 0, unless a commit is pending, which keeps it set until its own epoch
+  change completes;
 - a commit still waiting for its frame start stays pending, and lands on a
   frame start once no epoch change or reload is in flight;
 - the next beat starts a new stream.

@@ -237,6 +237,19 @@ write that sets ``CTRL.DP_RESET`` and cleared in the first cycle with
 input is also held in the first cycles after ``rst_n``, and the flag keeps
 that hold out of the status.
 
+The write that clears ``CTRL.DP_RESET`` decides the in-flight state of
+``bnq_csr_epoch``. When the current set enables the MLP, the state becomes the
+reload, which ``out_epoch_done`` ends. Otherwise the state is kept, because
+slots of the epoch before a landed change can still be in the drain, and an
+acceptance would overwrite their settings set. It ends in the first cycle
+with ``drain_hold`` low while the flag is still set. ``csr_busy`` masks the
+flop in that cycle, so that ``BUSY`` and ``STATUS.DP_RESET`` fall together and
+a commit can be accepted in that cycle. This puts ``drain_hold``, a decode of
+flops, on the path to ``csr_accept``. A commit that
+is pending at the clearing write cannot land before the input takes beats
+again, and no change is in flight with it, so ``csr_land_ok`` needs no term
+for the drain.
+
 Control copies
 --------------
 
