@@ -22,7 +22,9 @@ module bnq_csr_formal (
     input logic         out_epoch_done,
     input logic         csr_accept,
     input logic         csr_busy,
-    input logic         csr_ctrl_dp_reset_q
+    input logic         csr_ctrl_dp_reset_q,
+    input logic         drain_hold,
+    input logic         csr_dp_status
 );
 
   localparam int CfgMlpEn = 174;
@@ -70,7 +72,8 @@ module bnq_csr_formal (
   // BANK PORT AND DATAPATH
   // The bank port answers each request once. The input unit lands only when
   // allowed, the output unit reports done only for a change in flight, and
-  // both are held in the datapath reset while it is on.
+  // both are held while drain_hold is high, which it is while the datapath
+  // reset is on.
   logic wm_open_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -79,9 +82,21 @@ module bnq_csr_formal (
     else if (wm_ack) wm_open_q <= 1'b0;
   end
 
+  // DATAPATH RESET STATUS
+  // Up from the cycle after the setting write, and while DP_RESET is on, until
+  // the first cycle with drain_hold low.
+  logic dp_status_q;
+  wire dp_status_now = (csr_ctrl_dp_reset_q || dp_status_q) && drain_hold;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) dp_status_q <= 1'b0;
+    else dp_status_q <= dp_status_now;
+  end
+
   // EPOCH CHANGES
   // The datapath reset holds the flight. In the first cycle out of it the
-  // flight becomes the reload of the current set, or ends at once.
+  // flight becomes the reload of the current set when that set enables the
+  // MLP. Otherwise it is kept until the status falls.
   logic epoch_q;
   logic pending_q;  // accepted, not landed
   logic flight_q;  // landed or reloading, not done
@@ -95,7 +110,10 @@ module bnq_csr_formal (
   wire [180:0] cfg_current = csr_epoch ? csr_cfg1 : csr_cfg0;
   wire [180:0] cfg_other = csr_epoch ? csr_cfg0 : csr_cfg1;
   wire dp_release = dp_reset_q && csr_dp_rst_n;
-  wire flight_now = dp_release ? cfg_current[CfgMlpEn] : flight_q;
+  logic drain_wait_q;  // a kept flight ends with the status
+  wire drain_wait_now = dp_release ? !cfg_current[CfgMlpEn] : drain_wait_q;
+  wire flight_kept = dp_release ? cfg_current[CfgMlpEn] || flight_q : flight_q;
+  wire flight_now = flight_kept && !(drain_wait_now && !dp_status_now);
   wire flight_land_now = !dp_release && flight_land_q;
   // The first data slot after a reset reports done without a change unless
   // the network reloads or the first beat lands a change.
@@ -108,6 +126,7 @@ module bnq_csr_formal (
       pending_q     <= 1'b0;
       flight_q      <= 1'b0;
       flight_land_q <= 1'b0;
+      drain_wait_q  <= 1'b0;
       skip_q        <= 1'b1;
       change_ok_q   <= 1'b0;
       dp_reset_q    <= 1'b0;
@@ -115,6 +134,7 @@ module bnq_csr_formal (
       epoch_q     <= csr_epoch;
       change_ok_q <= pending_q && !flight_now;
       dp_reset_q  <= !csr_dp_rst_n;
+      drain_wait_q <= drain_wait_now && dp_status_now;
       if (csr_accept) pending_q <= 1'b1;
       else if (in_land) pending_q <= 1'b0;
       if (in_land) begin
@@ -135,8 +155,9 @@ module bnq_csr_formal (
   always_comb begin
     if (live_q) begin
       assume (!wm_ack || wm_open_q);
-      assume (!in_land || (csr_land_ok && csr_dp_rst_n));
-      assume (!out_epoch_done || ((flight_now || skip_now) && csr_dp_rst_n));
+      assume (csr_dp_rst_n || drain_hold);
+      assume (!in_land || (csr_land_ok && !drain_hold));
+      assume (!out_epoch_done || ((flight_now || skip_now) && !drain_hold));
     end
   end
 
@@ -177,6 +198,7 @@ module bnq_csr_formal (
 `endif
 `ifdef CSR_DP_RESET
       if (csr_ctrl_dp_reset_q) assert (!csr_dp_rst_n);
+      assert (csr_dp_status == dp_status_now);
 `endif
     end
   end
@@ -194,6 +216,7 @@ module bnq_csr_formal (
     if (live_q && rst_n) begin
       cover (landed_q && csr_accept);
       cover (dp_release && flight_now && pending_q);
+      cover (drain_wait_now && flight_kept && !dp_status_now && csr_accept);
       cover (write_open_q && wm_ack && cfg_current[CfgMlpEn]);
     end
   end

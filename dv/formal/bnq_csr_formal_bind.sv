@@ -22,5 +22,7 @@ bind bnq_csr bnq_csr_formal u_formal (
     .out_epoch_done     (out_epoch_done),
     .csr_accept         (csr_accept),
     .csr_busy           (csr_busy),
-    .csr_ctrl_dp_reset_q(csr_ctrl_dp_reset_q)
+    .csr_ctrl_dp_reset_q(csr_ctrl_dp_reset_q),
+    .drain_hold         (drain_hold),
+    .csr_dp_status      (csr_dp_status)
 );
