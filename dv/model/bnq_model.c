@@ -659,6 +659,7 @@ void bnq_model_rst(void *h, long long cycle) {
 /* DATAPATH RESET */
 static void dp_reset_begin(model_t *m, long long cycle) {
   bnq_eng *e = &m->eng;
+  int held = m->busy_end == m->dp_fall && cycle < m->dp_fall;
   m->dp_set = cycle;
   m->dp_fall = LLONG_MAX;
   m->has_wait = 0;
@@ -678,7 +679,8 @@ static void dp_reset_begin(model_t *m, long long cycle) {
   for (long i = m->beat_head; i < m->beat_count; i++)
     if (tb_at(m, m->beats[i].seq)->lost) m->beats[i].lost = 1;
   while (m->out_count > 0 && tb_at(m, m->outs[m->out_head + m->out_count - 1].seq)->lost) m->out_count--;
-  if (m->inflight && m->busy_end > cycle + 1) m->busy_end = -1;
+  /* An epoch change left to end with the previous count now waits for the fall of this one. */
+  if (m->inflight && (m->busy_end > cycle + 1 || held)) m->busy_end = -1;
   ts_clear(m);
 
   bnq_eng_close_seg(e);
@@ -698,13 +700,14 @@ static void dp_reset_begin(model_t *m, long long cycle) {
 
 static void dp_reset_end(model_t *m, long long cycle) {
   m->dp_fall = m->dp_set + DP_REOPEN > cycle + 2 ? m->dp_set + DP_REOPEN : cycle + 2;
+  m->inflight_old_bank = -1;
   if (m->cur->mlp_en) {
     m->inflight = ++m->change_next;
     m->dp_change = m->inflight;
     m->busy_end = -1;
-    m->inflight_old_bank = -1;
   } else if (m->inflight && m->busy_end < 0) {
-    m->busy_end = cycle + 1;
+    /* BUSY holds until STATUS.DP_RESET falls, so no commit can replace the set of the drained slots. */
+    m->busy_end = m->dp_fall;
   }
 }
 

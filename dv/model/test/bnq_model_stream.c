@@ -205,11 +205,14 @@ static void run_edges(void) {
   check("epoch flipped", (reg_read(m, cycle++, 0x00C) >> 2) & 1, 1);
 
   /* datapath reset: nothing queued after it */
+  long long set = cycle;
   bnq_model_apb_write(m, cycle++, 0x004, 3);
   while (bnq_model_out(m, out, &tuser, &tlast, &release)) check("no output after reset", release < cycle, 1);
   check("dp reset status", (reg_read(m, cycle++, 0x00C) >> 6) & 1, 1);
   bnq_model_apb_write(m, cycle++, 0x004, 1);
-  check("busy after dp reset", bnq_model_busy(m, cycle + 1), 0);
+  check("busy after the clearing write", bnq_model_busy(m, cycle + 1), 1);
+  check("busy before STATUS.DP_RESET falls", bnq_model_busy(m, set + 258), 1);
+  check("busy after dp reset", bnq_model_busy(m, set + 259), 0);
   bnq_model_free(m);
 }
 
