@@ -1,4 +1,4 @@
-UNIT_TESTS += model_selftest model_stream model_monitor model_regs model_header model_late model_clear model_taps
+UNIT_TESTS += model_selftest model_stream model_monitor model_regs model_header model_late model_clear model_taps model_busy
 
 # The reference model sources, for every testbench that links the model.
 BNQ_MODEL_C := dv/model/bnq_model.c dv/model/bnq_model_arith.c dv/model/bnq_model_front.c \
@@ -55,3 +55,7 @@ model_clear:
 # Taps in force after either reset: those of the settings in force, never uncommitted tap writes.
 model_taps:
 	$(call model_c_test,$@,dv/model/test/bnq_model_taps_test.c)
+
+# STATUS.BUSY and commits from the write that clears DP_RESET to the fall of STATUS.DP_RESET.
+model_busy:
+	$(call model_c_test,$@,dv/model/test/bnq_model_busy_test.c)
