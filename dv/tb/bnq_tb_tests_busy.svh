@@ -93,18 +93,40 @@ task automatic drain_and_restart(input longint set_cycle, input int status_befor
   wait_not_busy(BusyPollLimit);
 endtask
 
+// Polls STATUS from the clearing write until BUSY reads 0, with a landed
+// epoch in flight, nothing pending and the MLP off. BUSY must read 1 in every
+// cycle before STATUS.DP_RESET falls and 0 from that cycle on.
+task automatic poll_busy_fall(input longint t, input longint c, output int first_value);
+  longint fall = dp_reset_fall(t, c);
+  int value;
+  int polls = 0;
+  do begin
+    apb_read(BNQ_REG_STATUS, -1, value);
+    if (polls == 0) first_value = value;
+    polls++;
+    if (value[BNQ_STATUS_BUSY] != (status_sampled < fall) || value[BNQ_STATUS_PENDING])
+      fail($sformatf("STATUS 0x%h in cycle %0d, DP_RESET set in %0d and cleared in %0d, STATUS.DP_RESET falls in %0d",
+                     value, status_sampled, t, c, fall));
+    if (polls > BusyPollLimit) begin
+      fail("STATUS.BUSY never fell after the clearing write");
+      break;
+    end
+  end while (value[BNQ_STATUS_BUSY]);
+  $display("BUSY read 0 in cycle %0d, %0d cycles after the clearing write, STATUS.DP_RESET falls in %0d",
+           status_sampled, status_sampled - c, fall);
+endtask
+
 // LANDED EPOCH DRAINED AFTER THE CLEARING WRITE
 // A commit of middle settings lands, DP_RESET is set gap cycles after the
 // landing beat and cleared by the next write, which also closes the input. The
-// old epoch's slots are then still in the drain. BUSY is polled, and the read
-// that finds it 0 is followed at once by a commit of settings opposite to the
-// old epoch's, which the drained slots must not use.
+// old epoch's slots are then still in the drain. A commit of settings opposite
+// to the old epoch's is written at once and must be refused, because the
+// drained slots still use the old epoch's set. BUSY is then polled, and the
+// read that finds it 0 is followed at once by the same commit, accepted.
 task automatic busy_drain_case(input int gap, input int old_loudness);
   int idle_max = apb_idle_max;
   int new_loudness = old_loudness == 0 ? 2 : 0;
   int status_landed;
-  int value;
-  int polls;
   longint t;
   longint c;
   wait_not_busy(BusyPollLimit);
@@ -128,24 +150,12 @@ task automatic busy_drain_case(input int gap, input int old_loudness);
   ctrl_write_at(c, 0);
   $display("DP_RESET set in cycle %0d and cleared in %0d", t, c);
 
-  // BUSY falls at once, the commit follows the first read that shows it
-  polls = 0;
-  do begin
-    apb_read(BNQ_REG_STATUS, -1, value);
-    if (polls == 0) status_landed = value;
-    polls++;
-    if (status_sampled > c && value[BNQ_STATUS_BUSY])
-      fail($sformatf("STATUS.BUSY 1 in cycle %0d, DP_RESET cleared in %0d with nothing pending and the MLP off",
-                     status_sampled, c));
-    if (polls > BusyPollLimit) begin
-      fail("STATUS.BUSY never fell after the clearing write");
-      break;
-    end
-  end while (value[BNQ_STATUS_BUSY]);
-  $display("BUSY read 0 in cycle %0d, %0d cycles after the clearing write", status_sampled, status_sampled - c);
+  // BUSY holds until STATUS.DP_RESET falls, the commit follows the first read that shows it 0
+  commit_go(1 << BNQ_ERR_CMT_BUSY, "commit in the drain");
+  poll_busy_fall(t, c, status_landed);
   commit_go(0, "commit at the fall of BUSY");
-  expect_status(1'b1, 1'b1, dp_reset_fall(t, c), "after the commit in the drain");
-  commit_go(1 << BNQ_ERR_CMT_BUSY, "second commit in the drain");
+  expect_status(1'b1, 1'b1, dp_reset_fall(t, c), "after the commit at the fall of BUSY");
+  commit_go(1 << BNQ_ERR_CMT_BUSY, "second commit after the fall of BUSY");
   apb_idle_max = idle_max;
   drain_and_restart(t, status_landed);
 endtask
@@ -185,8 +195,9 @@ endtask
 // COMMIT PENDING ACROSS THE CLEARING WRITE
 // Kind 0: the commit is accepted while DP_RESET is 1. Kind 1: it is accepted
 // early in a frame and DP_RESET is set before the next frame start. Kind 2: a
-// landed epoch is in flight when DP_RESET is set, a commit in the reset is
-// refused, and one after the clearing write is accepted. While a set is pending
+// landed epoch is in flight when DP_RESET is set, a commit in the reset and
+// one after the clearing write are refused, and one at the fall of
+// STATUS.DP_RESET is accepted. While a set is pending
 // BUSY stays 1 and every further commit is refused. A hold of 0 clears
 // DP_RESET with the next write.
 task automatic busy_pending_case(input int kind, input int hold, input int loudness);
@@ -235,8 +246,10 @@ task automatic busy_pending_case(input int kind, input int hold, input int loudn
 
   // after the clearing write
   if (kind == 2) begin
-    expect_status(1'b0, 1'b0, dp_reset_fall(t, c), "landed epoch after the clearing write");
-    commit_go(0, "commit after the clearing write");
+    expect_status(1'b1, 1'b0, dp_reset_fall(t, c), "landed epoch after the clearing write");
+    commit_go(1 << BNQ_ERR_CMT_BUSY, "commit after the clearing write");
+    poll_busy_fall(t, c, status_before);
+    commit_go(0, "commit at the fall of BUSY");
     apb_read(BNQ_REG_STATUS, BusyStatusBits, status_before);
   end
   expect_status(1'b1, 1'b1, dp_reset_fall(t, c), "pending set after the clearing write");

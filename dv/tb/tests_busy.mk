@@ -1,6 +1,6 @@
 TOP_TESTS += tb_busy_drain tb_busy_pending
 
-# COMMIT AT THE FALL OF BUSY WHILE A LANDED EPOCH DRAINS
+# COMMITS WHILE A LANDED EPOCH DRAINS AND AT THE FALL OF BUSY
 tb_busy_drain:
 	$(call sim_test,$@,$(TB_F),$(TB_C),bnq_tb,87,+TEST=busy_drain,)
 
