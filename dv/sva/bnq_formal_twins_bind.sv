@@ -40,7 +40,9 @@ bind bnq_csr bnq_csr_twin_chk u_twin (
     .out_epoch_done     (out_epoch_done),
     .csr_accept         (csr_accept),
     .csr_busy           (csr_busy),
-    .csr_ctrl_dp_reset_q(csr_ctrl_dp_reset_q)
+    .csr_ctrl_dp_reset_q(csr_ctrl_dp_reset_q),
+    .drain_hold         (drain_hold),
+    .csr_dp_status      (csr_dp_status)
 );
 
 bind bnq_wmem bnq_wmem_twin_chk u_twin (

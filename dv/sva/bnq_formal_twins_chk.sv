@@ -163,11 +163,22 @@ module bnq_csr_twin_chk (
     input logic         out_epoch_done,
     input logic         csr_accept,
     input logic         csr_busy,
-    input logic         csr_ctrl_dp_reset_q
+    input logic         csr_ctrl_dp_reset_q,
+    input logic         drain_hold,
+    input logic         csr_dp_status
 );
 
   localparam int CfgMlpEn = 174;
   localparam int CfgMlpBank = 175;
+
+  // DATAPATH RESET STATUS
+  logic dp_status_q;
+  wire dp_status_now = (csr_ctrl_dp_reset_q || dp_status_q) && drain_hold;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) dp_status_q <= 1'b0;
+    else dp_status_q <= dp_status_now;
+  end
 
   // EPOCH CHANGES
   logic epoch_q;
@@ -183,7 +194,11 @@ module bnq_csr_twin_chk (
   wire [180:0] cfg_current = csr_epoch ? csr_cfg1 : csr_cfg0;
   wire [180:0] cfg_other = csr_epoch ? csr_cfg0 : csr_cfg1;
   wire dp_release = dp_reset_q && csr_dp_rst_n;
-  wire flight_now = dp_release ? cfg_current[CfgMlpEn] : flight_q;
+  // Without the MLP the flight is kept until the status falls.
+  logic drain_wait_q;
+  wire drain_wait_now = dp_release ? !cfg_current[CfgMlpEn] : drain_wait_q;
+  wire flight_kept = dp_release ? cfg_current[CfgMlpEn] || flight_q : flight_q;
+  wire flight_now = flight_kept && !(drain_wait_now && !dp_status_now);
   wire flight_land_now = !dp_release && flight_land_q;
   // The first data slot after a reset reports done without a change unless
   // the network reloads or the first beat lands a change.
@@ -196,6 +211,7 @@ module bnq_csr_twin_chk (
       pending_q     <= 1'b0;
       flight_q      <= 1'b0;
       flight_land_q <= 1'b0;
+      drain_wait_q  <= 1'b0;
       skip_q        <= 1'b1;
       change_ok_q   <= 1'b0;
       dp_reset_q    <= 1'b0;
@@ -203,6 +219,7 @@ module bnq_csr_twin_chk (
       epoch_q     <= csr_epoch;
       change_ok_q <= pending_q && !flight_now;
       dp_reset_q  <= !csr_dp_rst_n;
+      drain_wait_q <= drain_wait_now && dp_status_now;
       if (csr_accept) pending_q <= 1'b1;
       else if (in_land) pending_q <= 1'b0;
       if (in_land) begin
@@ -258,13 +275,17 @@ module bnq_csr_twin_chk (
   assert property (@(posedge clk) disable iff (!rst_n) wm_ack |-> wm_open_q)
   else $error("bnq_csr twin: bank answer without a request");
 
+  a_hold_in_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_dp_rst_n || drain_hold)
+  else $error("bnq_csr twin: input not held in the datapath reset");
+
   a_land_allowed :
-  assert property (@(posedge clk) disable iff (!rst_n) in_land |-> csr_land_ok && csr_dp_rst_n)
-  else $error("bnq_csr twin: landing while not allowed or in the datapath reset");
+  assert property (@(posedge clk) disable iff (!rst_n) in_land |-> csr_land_ok && !drain_hold)
+  else $error("bnq_csr twin: landing while not allowed or while the input is held");
 
   a_done_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n) out_epoch_done |-> (flight_now || skip_now) && csr_dp_rst_n)
-  else $error("bnq_csr twin: epoch done with no change in flight");
+  assert property (@(posedge clk) disable iff (!rst_n) out_epoch_done |-> (flight_now || skip_now) && !drain_hold)
+  else $error("bnq_csr twin: epoch done with no change in flight or while the input is held");
 
   // PROVED PROPERTIES
   a_one_landing :
@@ -291,6 +312,10 @@ module bnq_csr_twin_chk (
   a_dp_reset :
   assert property (@(posedge clk) disable iff (!rst_n) csr_ctrl_dp_reset_q |-> !csr_dp_rst_n)
   else $error("bnq_csr twin: datapath reset released while CTRL.DP_RESET is set");
+
+  a_dp_status :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_dp_status == dp_status_now)
+  else $error("bnq_csr twin: STATUS.DP_RESET differs from the drain");
 
 endmodule
 
