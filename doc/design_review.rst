@@ -132,8 +132,10 @@ Cases from the second review
        forever and the settings of each unit undefined.
      - fixed
      - A landed epoch is current in every unit after the reset. Loops restart,
-       the MLP reloads under the K window, and ``BUSY`` then falls. A commit
-       still waiting for its frame start stays pending.
+       the MLP reloads under the K window, and ``BUSY`` then falls. With the
+       MLP off, ``BUSY`` falls with ``STATUS.DP_RESET``, once the drain holds
+       no slot of the epoch before. A commit still waiting for its frame start
+       stays pending.
      - ``tb_review_dp_reset``, ``csr_seed1`` (a change in flight and a
        pending commit through a datapath reset)
    * - In mode 1 with a source at one beat per clock in frames of 64 beats,
