@@ -279,3 +279,71 @@ The medium cases changed rules, and the low ones changed wording only.
        datapath reset, then the measured run.
      - ``tc_commit_pending_dp`` (this procedure with the stream ports idle),
        ``tc_commit_rate`` (aborts with ``RATE_CHANGE``)
+
+Review of the kept-memory reset and the tap sets
+------------------------------------------------
+
+The synchronous reset of the logic at the memories that ``rst_n`` keeps, and
+the taps carried in the two settings sets, changed the plan, so they were
+reviewed in the same way. The reviewer read only the requirements, the
+interface specification and the microarchitecture note. We worked ``rst_n``
+falls in each cycle of a bank read-modify-write, an AXI write burst, a
+capture, a compare and a weight reload, pulses of several widths, the
+release with accesses waiting, and the tap loads after either reset with a
+commit pending, a landed epoch still ``BUSY`` and back-to-back epochs. Those
+cases hold, except the ones below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 8 32 28
+
+   * - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Test or run that covers it
+   * - A one-byte write to the playback memory got its ``OKAY`` before its
+       read-modify-write reached the memory. An ``rst_n`` fall in between
+       left the old word, although the master had been told the write was
+       done.
+     - medium
+     - The response of a memory burst waits in the B channel until the
+       burst's last word is on the memory pins, so a write whose response
+       was given is kept through ``rst_n``.
+     - ``tc_keep_axi_partial`` (``rst_n`` falls 0 to 10 cycles after the W
+       handshake at four points of the cycle, and the word is read back)
+   * - With the MLP off, ``BUSY`` fell at the write that cleared
+       ``DP_RESET`` while slots of the replaced epoch still drained. A commit
+       accepted then rewrote the settings set those slots used, so their
+       counted events differed from the model.
+     - medium
+     - ``BUSY`` holds until ``STATUS.DP_RESET`` falls, when the drain is
+       over.
+     - ``tb_busy_drain`` (commits right after the clearing write and at the
+       fall, with the landing 6 to 70 cycles before the reset),
+       ``model_busy``, ``csr_seed1``, ``formal`` (``busy_span`` of
+       ``bnq_csr``)
+   * - The list of what happens when ``DP_RESET`` returns to 0 let ``BUSY``
+       fall without the MLP even with a commit pending, and a model written
+       from it would take a second commit over the pending set.
+     - low
+     - Wording. A pending commit keeps ``BUSY`` set until its own epoch
+       change completes, as the design and the model already did.
+     - ``tb_busy_pending``, ``model_busy``
+   * - ``s_axi_bvalid`` and ``s_axi_rvalid`` stayed high for one or two
+       cycles after ``rst_n`` fell, against the AXI reset rule. The master's
+       own inputs may change between edges when ``rst_n`` falls.
+     - low
+     - Both valids are gated at the ports with the synchronized reset, which
+       falls with ``rst_n``. Every master input passes at least two flops on
+       ``tc_keep_n`` before a memory write enable, so none can write in the
+       cycle after the fall, and that needed no change.
+     - ``tc_axi_rst_valid`` (both valids held high by the master, checked
+       just after the fall and around four edges). The stage count rests on
+       the microarchitecture note, not on a test
+   * - Two statements of the microarchitecture note were wrong, with harmless
+       outcomes: the two synchronizers can release one edge apart, and the
+       reason that no memory write is pending when a run takes a memory.
+     - low
+     - Corrected. The bank request and the first test-chip register read
+       come at least one edge after both releases.
+     - none, wording only
