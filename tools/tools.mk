@@ -48,6 +48,8 @@ SYN_LINT = gatesyn lint --top $(1) --rules chip --no-latches \
 SYNTH_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 # Options of the full builds only. The RTL carries its own register copies where fanout needs them.
 SYNTH_FULL_OPTIONS =
+# Higher mapping effort, for a unit whose estimate misses the clock by a few ps at the default.
+SYNTH_EFFORT_OPTIONS = --effort 3
 # The netlist is the same at any thread count.
 SYNTH_THREADS ?= 1
 SYNTH = gatesyn --top $(1) --threads $(SYNTH_THREADS) \
