@@ -43,6 +43,11 @@ PNR_HOLD_MARGIN_bnq_tc_cap := 25
 # SDC's period, and its equivalence job names no clock.
 PNR_UNCLOCKED := bnq_mlp_count
 
+# bnq_mlp_post's estimate misses 2.5 ns by 4 ps at the default effort, on the add from the rounding
+# input port, whose 500 ps input delay stands in for a register of bnq_mlp_array. The higher effort
+# meets it with the same RTL.
+PNR_SYNTH_OPTIONS_bnq_mlp_post := $(SYNTH_EFFORT_OPTIONS)
+
 PNR_UTILIZATION := $(or $(PNR_UTILIZATION_$(PNR_UNIT)),40)
 PNR_MACRO_HALO := $(or $(PNR_MACRO_HALO_$(PNR_UNIT)),2 2)
 PNR_HOLD_MARGIN := $(or $(PNR_HOLD_MARGIN_$(PNR_UNIT)),0)
@@ -73,7 +78,7 @@ pnr:
 pnr-synth:
 	@rm -rf $(PNR_SYNTH_DIR) $(PNR_WORK)/check.txt
 	@mkdir -p $(PNR_SYNTH_DIR)
-	$(call SYNTH,$(PNR_UNIT),$(PNR_FILES),$(SDC),$(PNR_NETLIST),$(PNR_SYNTH_DIR)/stages,$(PNR_PARAMS)) \
+	$(call SYNTH,$(PNR_UNIT),$(PNR_FILES),$(SDC),$(PNR_NETLIST),$(PNR_SYNTH_DIR)/stages,$(PNR_PARAMS),$(PNR_SYNTH_OPTIONS_$(PNR_UNIT))) \
 		> $(PNR_SYNTH_DIR)/synth.log 2>&1
 	$(call SYNTH_LOG_CHECK,$(PNR_SYNTH_DIR)/synth.log,$(PNR_SYNTH_DIR)/synth.txt)
 
