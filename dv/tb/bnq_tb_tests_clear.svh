@@ -54,12 +54,12 @@ task automatic compare_port_counters(input string part);
   apb_read(BNQ_REG_CNT_SHORT, -1, value);
 endtask
 
-// THE CASE OF THE ISSUE
+// CLEAR AHEAD OF A STREAM
 // Mode 4 after reset and a commit. The clear is written in c with nothing in
 // flight, and 20 beats arrive at one a cycle from c+1. Every one of them
 // counts. A second clear with nothing in flight is followed by reads of every
 // counter at the earliest cycle that APB allows, c+2.
-task automatic test_clear_issue();
+task automatic test_clear_ahead();
   /*verilator no_inline_task*/
   settings_t s = default_settings(BNQ_RATE_4, 15);
   longint c;
@@ -178,7 +178,7 @@ endtask
 task automatic run_clear_test(output bit found);
   found = 1;
   case (test_name)
-    "clear_issue": test_clear_issue();
+    "clear_ahead": test_clear_ahead();
     "clear_moved_m4": test_clear_moved(BNQ_RATE_4);
     "clear_moved_m2": test_clear_moved(BNQ_RATE_2);
     "clear_moved_m1": test_clear_moved(BNQ_RATE_1);

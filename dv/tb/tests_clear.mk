@@ -1,8 +1,8 @@
-TOP_TESTS += tb_clear_issue tb_clear_moved_m4_1 tb_clear_moved_m4_2 tb_clear_moved_m2 tb_clear_moved_m1
+TOP_TESTS += tb_clear_ahead tb_clear_moved_m4_1 tb_clear_moved_m4_2 tb_clear_moved_m2 tb_clear_moved_m1
 
 # CNT_CLEAR AHEAD OF 20 BEATS AT ONE A CYCLE
-tb_clear_issue:
-	$(call sim_test,$@,$(TB_F),$(TB_C),bnq_tb,301,+TEST=clear_issue,)
+tb_clear_ahead:
+	$(call sim_test,$@,$(TB_F),$(TB_C),bnq_tb,301,+TEST=clear_ahead,)
 
 # CNT_CLEAR AMONG INPUT AND OUTPUT BEATS, AND AMONG OVERRUNS
 tb_clear_moved_m4_1:
