@@ -9,83 +9,19 @@ bind bnq_top bnq_tc_probe u_tc_probe (
 );
 
 // PLAYBACK MEMORY
+// Every bank takes its pins from these signals (ce decoded by the upper address bits), so a change of
+// any bank pin between edges shows here.
 bind bnq_tc_play bnq_keep_pins_chk #(
-    .WIDTH(8 * (1 + 1 + 8 + 256))
+    .WIDTH(1 + 1 + BNQ_TC_WORD_ADDR_W + BNQ_TC_WORD_W)
 ) u_keep_chk (
     .clk (clk),
-    .pins({
-      g_bank[7].u_ram.ce,
-      g_bank[7].u_ram.we,
-      g_bank[7].u_ram.addr,
-      g_bank[7].u_ram.wdata,
-      g_bank[6].u_ram.ce,
-      g_bank[6].u_ram.we,
-      g_bank[6].u_ram.addr,
-      g_bank[6].u_ram.wdata,
-      g_bank[5].u_ram.ce,
-      g_bank[5].u_ram.we,
-      g_bank[5].u_ram.addr,
-      g_bank[5].u_ram.wdata,
-      g_bank[4].u_ram.ce,
-      g_bank[4].u_ram.we,
-      g_bank[4].u_ram.addr,
-      g_bank[4].u_ram.wdata,
-      g_bank[3].u_ram.ce,
-      g_bank[3].u_ram.we,
-      g_bank[3].u_ram.addr,
-      g_bank[3].u_ram.wdata,
-      g_bank[2].u_ram.ce,
-      g_bank[2].u_ram.we,
-      g_bank[2].u_ram.addr,
-      g_bank[2].u_ram.wdata,
-      g_bank[1].u_ram.ce,
-      g_bank[1].u_ram.we,
-      g_bank[1].u_ram.addr,
-      g_bank[1].u_ram.wdata,
-      g_bank[0].u_ram.ce,
-      g_bank[0].u_ram.we,
-      g_bank[0].u_ram.addr,
-      g_bank[0].u_ram.wdata
-    })
+    .pins({tc_ram_ce, tc_ram_we, tc_ram_addr, tc_play_wdata})
 );
 
 // CAPTURE MEMORY
 bind bnq_tc_cap bnq_keep_pins_chk #(
-    .WIDTH(8 * (1 + 1 + 8 + 256))
+    .WIDTH(1 + 1 + BNQ_TC_WORD_ADDR_W + BNQ_TC_WORD_W)
 ) u_keep_chk (
     .clk (clk),
-    .pins({
-      g_bank[7].u_ram.ce,
-      g_bank[7].u_ram.we,
-      g_bank[7].u_ram.addr,
-      g_bank[7].u_ram.wdata,
-      g_bank[6].u_ram.ce,
-      g_bank[6].u_ram.we,
-      g_bank[6].u_ram.addr,
-      g_bank[6].u_ram.wdata,
-      g_bank[5].u_ram.ce,
-      g_bank[5].u_ram.we,
-      g_bank[5].u_ram.addr,
-      g_bank[5].u_ram.wdata,
-      g_bank[4].u_ram.ce,
-      g_bank[4].u_ram.we,
-      g_bank[4].u_ram.addr,
-      g_bank[4].u_ram.wdata,
-      g_bank[3].u_ram.ce,
-      g_bank[3].u_ram.we,
-      g_bank[3].u_ram.addr,
-      g_bank[3].u_ram.wdata,
-      g_bank[2].u_ram.ce,
-      g_bank[2].u_ram.we,
-      g_bank[2].u_ram.addr,
-      g_bank[2].u_ram.wdata,
-      g_bank[1].u_ram.ce,
-      g_bank[1].u_ram.we,
-      g_bank[1].u_ram.addr,
-      g_bank[1].u_ram.wdata,
-      g_bank[0].u_ram.ce,
-      g_bank[0].u_ram.we,
-      g_bank[0].u_ram.addr,
-      g_bank[0].u_ram.wdata
-    })
+    .pins({tc_ram_ce, tc_ram_we, tc_ram_addr, tc_ram_wdata})
 );
