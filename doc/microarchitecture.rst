@@ -753,7 +753,10 @@ The sub-units are:
   Parameters ``GRAD_W`` (36), ``TAPS`` (15) and ``GROUP_TAPS`` (4). Each of the
   ``4 TAPS`` complex taps has four 16 by 10 bit products and two block sums.
   The valid and first flags come as equal copies, one per group of
-  ``GROUP_TAPS`` taps, listed under Control copies. No register is reset.
+  ``GROUP_TAPS`` taps, listed under Control copies. The first slot of a block
+  loads its own products through a select after the block-sum adder, so the
+  fan-out of the first flag is not in front of the carry chain. No register
+  is reset.
 
 ``bnq_adapt_tap``
   Parameters ``GRAD_W`` (36) and ``TAPS`` (15). It holds the accumulators

@@ -47,12 +47,14 @@ module bnq_adapt_grad #(
           reg signed [GRAD_PROD_W-1:0] grad_ii_s8;
           reg signed [GRAD_PROD_W-1:0] grad_ir_s8;
           reg signed [GRAD_PROD_W-1:0] grad_ri_s8;
-          wire signed [GRAD_W-1:0] grad_gr;
-          wire signed [GRAD_W-1:0] grad_gi;
           wire signed [GRAD_W-1:0] grad_rr;
           wire signed [GRAD_W-1:0] grad_ii;
           wire signed [GRAD_W-1:0] grad_ir;
           wire signed [GRAD_W-1:0] grad_ri;
+          wire signed [GRAD_W-1:0] grad_slot_re;  // products of this slot
+          wire signed [GRAD_W-1:0] grad_slot_im;
+          wire signed [GRAD_W-1:0] grad_next_re;  // block sum with this slot
+          wire signed [GRAD_W-1:0] grad_next_im;
           reg signed [GRAD_W-1:0] grad_re_q;
           reg signed [GRAD_W-1:0] grad_im_q;
 
@@ -69,17 +71,21 @@ module bnq_adapt_grad #(
           end
 
           // STAGE 9: BLOCK SUM
+          // The first slot of a block loads its own products through a select after the adder. A
+          // select on the adder's input put the fan-out of the first flag in front of the carry chain.
           assign grad_rr = {{(GRAD_W - GRAD_PROD_W) {grad_rr_s8[GRAD_PROD_W-1]}}, grad_rr_s8};
           assign grad_ii = {{(GRAD_W - GRAD_PROD_W) {grad_ii_s8[GRAD_PROD_W-1]}}, grad_ii_s8};
           assign grad_ir = {{(GRAD_W - GRAD_PROD_W) {grad_ir_s8[GRAD_PROD_W-1]}}, grad_ir_s8};
           assign grad_ri = {{(GRAD_W - GRAD_PROD_W) {grad_ri_s8[GRAD_PROD_W-1]}}, grad_ri_s8};
-          assign grad_gr = grad_first_s8[GRAD_GROUP] ? {GRAD_W{1'b0}} : grad_re_q;
-          assign grad_gi = grad_first_s8[GRAD_GROUP] ? {GRAD_W{1'b0}} : grad_im_q;
+          assign grad_slot_re = grad_rr + grad_ii;
+          assign grad_slot_im = grad_ir - grad_ri;
+          assign grad_next_re = grad_re_q + grad_slot_re;
+          assign grad_next_im = grad_im_q + grad_slot_im;
 
           always @(posedge clk) begin
             if (grad_valid_s8[GRAD_GROUP]) begin
-              grad_re_q <= grad_gr + (grad_rr + grad_ii);
-              grad_im_q <= grad_gi + (grad_ir - grad_ri);
+              grad_re_q <= grad_first_s8[GRAD_GROUP] ? grad_slot_re : grad_next_re;
+              grad_im_q <= grad_first_s8[GRAD_GROUP] ? grad_slot_im : grad_next_im;
             end
           end
 
