@@ -124,11 +124,12 @@ def main():
         drawn += shuf(control, min(half, len(control)), salt + "c")
         drawn += shuf(data, min(count - half, len(data)), salt + "d")
 
+    # Rows whose line is gone leave the table, so the next id follows the largest one left.
     exists = os.path.exists(TABLE)
     next_id = 1
     if exists:
         with open(TABLE) as handle:
-            next_id += sum(1 for row in handle if row[:1].isdigit())
+            next_id += max((int(row.split("\t")[0]) for row in handle if row[:1].isdigit()), default=0)
     with open(TABLE, "a") as handle:
         if not exists:
             handle.write("\n".join(HEADER) + "\n")
