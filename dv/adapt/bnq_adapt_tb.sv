@@ -32,6 +32,15 @@ module bnq_adapt_tb;
     input chandle h,
     output int state[3]
   );
+  import "DPI-C" function void bnq_adapt_ref_track_taps(input chandle h);
+  import "DPI-C" function int bnq_adapt_ref_taps(
+    input chandle h,
+    output int taps[120]
+  );
+  import "DPI-C" function void bnq_adapt_ref_peaks(
+    input chandle h,
+    output longint peaks[8]
+  );
 
   localparam int WatchdogCycles = 1000000;
   localparam int MaxReports = 20;
@@ -47,6 +56,8 @@ module bnq_adapt_tb;
   localparam int LateSlots = 600;
   localparam int LongEpochs = 8;
   localparam int OffsetWrap = 16384;  // data slots after which a 14-bit slot offset wraps
+  localparam int EpochRecords = 64;
+  localparam int SetHold = 64;  // cycles from the last MIMO output of a parity to a new set of it
 
   // DUT
   logic clk;
@@ -134,6 +145,12 @@ module bnq_adapt_tb;
   logic dd_seen;
   int fb_delay;
   bit long_run;
+  bit main_run;
+  bit edge_run;
+  bit full_run;
+  bit tap_check;
+  bit random_gaps;
+  longint set_free[2];
 
   initial begin
     clk = 1'b0;
@@ -154,19 +171,21 @@ module bnq_adapt_tb;
   bit slot_pad[$];
   int slot_s[$];
   int slot_epoch_idx[$];
+  int slot_flags[$];  // place in its gradient block, for the edge counts
+  int next_flags;
 
   // CONVERGENCE MEASURE
   // Mean distance of |y_X|^2 from the radius over the first and the last slots of each QPSK epoch.
-  longint dist_sum[Epochs][2];
-  int dist_n[Epochs][2];
-  int epoch_len[Epochs];
-  int epoch_seen[Epochs];
-  int data_mismatches[Epochs];
-  int first_mismatch[Epochs];  // data slot of the epoch
-  bit epoch_measured[Epochs];
+  longint dist_sum[EpochRecords][2];
+  int dist_n[EpochRecords][2];
+  int epoch_len[EpochRecords];
+  int epoch_seen[EpochRecords];
+  int data_mismatches[EpochRecords];
+  int first_mismatch[EpochRecords];  // data slot of the epoch
+  bit epoch_measured[EpochRecords];
 
   // Slots whose error used RDE, to show that both QAM epochs switch inside the epoch.
-  int rde_slots[Epochs];
+  int rde_slots[EpochRecords];
 
   // DECISION FEEDBACK
   // Every output slot, pads included, returns its reference a fixed delay later, as carrier recovery
@@ -261,6 +280,93 @@ module bnq_adapt_tb;
     end
   end
 
+  // BLOCK EDGES AT THE MIMO OUTPUT
+  // Without DD.EN a slot enters the error pipeline in its mimo_valid cycle, so the gaps and pads seen
+  // here are those that the block sums see.
+  localparam int FlagFirst = 1;  // first slot of a block after the epoch's first
+  localparam int FlagLast = 2;
+  localparam int FlagStart = 4;  // first slot of an epoch
+  localparam int FlagCut = 8;  // epoch start that ends a partial block
+  localparam int FlagRestart = 16;
+  localparam int FlagShort = 32;  // block of 32 slots
+  localparam int DrainGap = 16;  // idle cycles that empty the gradient pipeline
+  typedef enum int {
+    EdgeFirstGap,
+    EdgeFirstDrain,
+    EdgeFirstPad,
+    EdgeMidGap,
+    EdgeMidPad,
+    EdgeLastGap,
+    EdgeLastPad,
+    EdgeCutRestart,
+    EdgeCutKeep,
+    EdgeCutPad,
+    EdgeKinds
+  } edge_kind_t;
+  int edge_count[EdgeKinds];
+  int flags_out;
+  int idle_before;
+  bit pad_before;
+  int run_slots;  // data slots of 32-slot blocks in a row without a gap or pad
+  int run_best;
+
+  function automatic void count_edge(input int flags, input int idle, input bit pad);
+    bit gap = idle > 0;
+    bit clean = !gap && !pad;
+    if (flags & FlagStart) begin
+      if (flags & FlagCut) begin
+        if (pad) edge_count[EdgeCutPad]++;
+        else if (clean && (flags & FlagRestart)) edge_count[EdgeCutRestart]++;
+        else if (clean) edge_count[EdgeCutKeep]++;
+      end
+    end else if (flags & FlagFirst) begin
+      if (pad) edge_count[EdgeFirstPad]++;
+      if (idle >= DrainGap) edge_count[EdgeFirstDrain]++;
+      else if (gap) edge_count[EdgeFirstGap]++;
+    end else if (flags & FlagLast) begin
+      if (pad) edge_count[EdgeLastPad]++;
+      if (gap) edge_count[EdgeLastGap]++;
+    end else begin
+      if (pad) edge_count[EdgeMidPad]++;
+      if (gap) edge_count[EdgeMidGap]++;
+    end
+    run_slots = (clean && (flags & FlagShort)) ? run_slots + 1 : 0;
+    if (run_slots > run_best) run_best = run_slots;
+  endfunction
+
+  // TAPS AT EVERY DATA-SLOT TAKE
+  // The multiply of a slot taken in cycle t uses adapt_taps of cycle t+1, which is checked against
+  // the model's taps for that slot inside the NTAPS window.
+  bit take_data_q;
+  int taps_checked;
+
+  task automatic check_taps();
+    int want[120];
+    int ntaps = bnq_adapt_ref_taps(ref_h, want);
+    int wrong = 0;
+    string first;
+    if (ntaps <= 0) begin
+      fail(ntaps == 0 ? "take of a data slot that the model has not reached"
+                      : "model tap record overflowed");
+      return;
+    end
+    for (int f = 0; f < 4; f++)
+    for (int k = 0; k < BNQ_NTAPS; k++) begin
+      if (k - BNQ_TAP_CENTER > (ntaps - 1) / 2 || BNQ_TAP_CENTER - k > (ntaps - 1) / 2) continue;
+      for (int c = 0; c < 2; c++) begin
+        logic signed [BNQ_TAP_W-1:0] got = adapt_taps[((BNQ_NTAPS*f+k)*2+c)*BNQ_TAP_W+:BNQ_TAP_W];
+        if (got != want[(f*BNQ_NTAPS+k)*2+c]) begin
+          if (wrong == 0)
+            first = $sformatf("filter %0d tap %0d %s %0d, expected %0d", f, k, c ? "Q" : "I", got,
+                              want[(f*BNQ_NTAPS+k)*2+c]);
+          wrong++;
+        end
+      end
+    end
+    if (wrong != 0) fail($sformatf("take %0d: %0d taps differ, %s", taps_checked, wrong, first));
+    taps_checked++;
+  endtask
+
   // STIMULUS
   int model_dd[Epochs];
   int model_sing[Epochs];
@@ -306,7 +412,6 @@ module bnq_adapt_tb;
   // common phase. Odd samples sit halfway between symbols.
   task automatic send_data(input int s, input logic [BNQ_TAG_W-1:0] tag, input bit new_seg,
                            input bit estart);
-    logic [BNQ_IN_DATA_W-1:0] data = '0;
     int x[32];
     int sym[2][2];
     x = '{default: 0};
@@ -345,17 +450,25 @@ module bnq_adapt_tb;
         int vi = clip10($sin(phase) * mr + $cos(phase) * mi);
         x[(k*2+p)*2] = vr;
         x[(k*2+p)*2+1] = vi;
-        data[((2*k+p)*2)*BNQ_AGC_W+:BNQ_AGC_W] = vr[BNQ_AGC_W-1:0];
-        data[((2*k+p)*2+1)*BNQ_AGC_W+:BNQ_AGC_W] = vi[BNQ_AGC_W-1:0];
       end
     end
+    send_samples(s, tag, new_seg, estart, x);
+  endtask
+
+  // x holds [sample][pol][comp] for the 2S samples of the slot.
+  task automatic send_samples(input int s, input logic [BNQ_TAG_W-1:0] tag, input bit new_seg,
+                              input bit estart, input int x[32]);
+    logic [BNQ_IN_DATA_W-1:0] data = '0;
+    for (int i = 0; i < 8 * s; i++) data[i*BNQ_AGC_W+:BNQ_AGC_W] = x[i][BNQ_AGC_W-1:0];
     bnq_adapt_ref_slot(ref_h, epoch, new_seg, estart, first_slot, x);
     first_slot = 1'b0;
     slot_pad.push_back(1'b0);
     slot_s.push_back(s);
     slot_epoch_idx.push_back(cur_epoch_idx);
+    slot_flags.push_back(next_flags);
+    next_flags = 0;
     outstanding[epoch]++;
-    if ($urandom_range(9, 0) == 0) idle($urandom_range(3, 1));
+    if (random_gaps && $urandom_range(9, 0) == 0) idle($urandom_range(3, 1));
     @(posedge clk);
     in_valid <= 1'b1;
     in_tag   <= tag;
@@ -366,6 +479,7 @@ module bnq_adapt_tb;
     slot_pad.push_back(1'b1);
     slot_s.push_back(s);
     slot_epoch_idx.push_back(cur_epoch_idx);
+    slot_flags.push_back(0);
     outstanding[epoch]++;
     @(posedge clk);
     in_valid <= 1'b1;
@@ -665,6 +779,258 @@ module bnq_adapt_tb;
     end
   endtask
 
+  // SETTINGS OF A NEW EPOCH
+  // The unit reads settings of a slot up to stage 11 and during the singularity check, so a set is
+  // written only after every slot of its parity has left the MIMO and SetHold cycles have passed.
+  task automatic start_epoch(input logic [BNQ_CFG_W-1:0] cfg);
+    while (outstanding[epoch] != 0 || cycle < set_free[epoch]) idle(1);
+    if (epoch) begin
+      csr_cfg1  = cfg;
+      csr_taps1 = pack_taps(taps_reg);
+    end else begin
+      csr_cfg0  = cfg;
+      csr_taps0 = pack_taps(taps_reg);
+    end
+    bnq_adapt_ref_cfg(ref_h, epoch, cfg, taps_reg);
+  endtask
+
+  function automatic logic [BNQ_TAG_W-1:0] data_tag(input int j, input int per_beat, input bit estart,
+                                                    input bit sstart, input bit last);
+    logic [BNQ_TAG_W-1:0] tag = '0;
+    tag[BNQ_TAG_EPOCH]  = epoch[0];
+    tag[BNQ_TAG_SEG]    = seg_id[0];
+    tag[BNQ_TAG_BEAT]   = (j % per_beat == 0);
+    tag[BNQ_TAG_SOF]    = estart;
+    tag[BNQ_TAG_ESTART] = estart;
+    tag[BNQ_TAG_SSTART] = sstart;
+    tag[BNQ_TAG_LAST]   = last;
+    return tag;
+  endfunction
+
+  // stream end after the current slot, then the pads
+  task automatic end_stream(input int s, input int pads);
+    bnq_adapt_ref_close(ref_h);
+    for (int pad = 0; pad < pads; pad++) send_pad(s, pad_tag());
+    seg_id++;
+  endtask
+
+  // BLOCK EDGES
+  // QPSK epochs of 32-slot blocks, a few of 64, with the largest steps. Gaps fall mostly at the first,
+  // second, middle and last slot of a block. Streams end inside an epoch, before the first or last
+  // slot of a block or in its middle, and a new stream of the same epoch follows the pads. Epochs end
+  // after a partial block, with and without RESTART, and the next block follows at once.
+  // A tap shows bits 27:16 of its accumulator, so an error of a few units in a block sum shows only
+  // once the accumulator crosses a multiple of 2^16 on one side and not on the other, which is about
+  // as likely as the error over 2^16 in each block. The second half of the epochs therefore never
+  // reloads the taps, so that such errors add up over some 2600 blocks.
+  localparam int EdgeEpochs = 400;
+  localparam int LongRunEpoch = 1;  // 1000 blocks of 32 slots without a gap
+  localparam int EdgeMinimum = 20;  // cases of each kind the run must reach
+  localparam int EdgeGaps[9] = '{1, 2, 3, 4, 6, 9, 14, 20, 33};
+  localparam int EdgePads[8] = '{0, 1, 2, 3, 5, 9, 17, 40};
+
+  task automatic gap_before(input int centre, input int blk);
+    int rel = ((centre % blk) + blk) % blk;
+    if ((rel == 0 || rel == 1 || rel == blk / 2 || rel == blk - 1) && $urandom_range(2, 0) == 0)
+      idle(EdgeGaps[$urandom_range(8, 0)]);
+    else if ($urandom_range(19, 0) == 0) idle($urandom_range(3, 1));
+  endtask
+
+  task automatic run_edges();
+    bit prev_cut = 1'b0;
+    bit sstart = 1'b1;
+    for (int idx = 0; idx < EdgeEpochs; idx++) begin
+      logic [BNQ_CFG_W-1:0] cfg = '0;
+      bit short_epoch = (idx % 9 == 8);
+      bit restart = (idx == 0) || (idx < EdgeEpochs / 2 && $urandom_range(1, 0));
+      bit ends_stream = (idx != LongRunEpoch) && $urandom_range(2, 0) == 0;
+      int blk_code = (idx % 7 == 6) ? 1 : 0;
+      int blk = 32 << blk_code;
+      int per_beat;
+      int s;
+      int look;
+      int slots;
+      int cut;
+      int breaks[$];
+      epoch ^= 1;
+      rate = (idx % 4 == 3 && !short_epoch) ? $urandom_range(2, 1) : 0;
+      per_beat = 1 << rate;
+      s = 4 >> rate;
+      look = rate + 1;
+      fmt = 0;
+      cur_epoch_idx = idx % EpochRecords;
+
+      // length, cut and stream ends
+      if (short_epoch) begin
+        slots = 16 + $urandom_range(15, 0);  // ends inside its first block
+      end else begin
+        case ($urandom_range(4, 0))
+          0: cut = 0;
+          1: cut = per_beat;
+          2: cut = 2 * per_beat;
+          3: cut = blk / 2;
+          default: cut = blk - per_beat;
+        endcase
+        slots = ((idx == LongRunEpoch) ? 1000 : $urandom_range(24, 2)) * blk + cut;
+      end
+      if (idx != LongRunEpoch && !short_epoch) begin
+        repeat ($urandom_range(3, 0)) begin
+          int b = $urandom_range(slots / blk - 1, 1);
+          int at;
+          bit near = 1'b0;
+          case ($urandom_range(2, 0))
+            0: at = b * blk;
+            1: at = b * blk + blk / 2;
+            default: at = b * blk + blk - per_beat;
+          endcase
+          foreach (breaks[i])
+          if (at - breaks[i] < 16 * per_beat && breaks[i] - at < 16 * per_beat) near = 1'b1;
+          if (!near && at >= 16 * per_beat && slots - at >= 16 * per_beat) breaks.push_back(at);
+        end
+      end
+
+      cfg[BNQ_CFG_RATE+:2] = rate[1:0];
+      cfg[BNQ_CFG_NTAPS+:4] = 4'd15;
+      cfg[BNQ_CFG_ADAPT_EN] = 1'b1;
+      cfg[BNQ_CFG_ADAPT_BLK+:3] = 3'(blk_code);
+      cfg[BNQ_CFG_MU_CMA+:5] = 5'(blk_code);  // B / 2^MU_CMA of 32
+      cfg[BNQ_CFG_MU_DD+:5] = 5'd20;
+      cfg[BNQ_CFG_CMA_R+:24] = 24'd32768;
+      cfg[BNQ_CFG_DEC_SHIFT+:4] = 4'd7;
+      cfg[BNQ_CFG_RESTART] = restart;
+      if (restart) begin
+        for (int i = 0; i < 120; i++) taps_reg[i] = $urandom_range(40, 0) - 20;
+        taps_reg[(0*15+7)*2] = 1024;
+        taps_reg[(3*15+7)*2] = 1024;
+      end
+      $display("cycle %0d: epoch %0d starts, block %0d, rate %0d, %0d slots, RESTART %0d, %0d breaks",
+               cycle, idx, blk, rate, slots, restart, breaks.size());
+      start_epoch(cfg);
+      theta = 0.1 * idx;
+      phase = 0.3 * idx;
+      if (!sstart) seg_id++;  // a stream end has already opened the segment
+
+      for (int j = 0; j < slots; j++) begin
+        bit last = (j == slots - 1) ? ends_stream : 1'b0;
+        foreach (breaks[i]) if (j == breaks[i] - 1) last = 1'b1;
+        if (idx != LongRunEpoch) gap_before(j - look, blk);
+        next_flags = (blk == 32) ? FlagShort : 0;
+        if (restart) next_flags |= FlagRestart;
+        if (j == 0) next_flags |= FlagStart | (prev_cut ? FlagCut : 0);
+        else if (j % blk == 0) next_flags |= FlagFirst;
+        if (j % blk == blk - 1) next_flags |= FlagLast;
+        send_data(s, data_tag(j, per_beat, j == 0, sstart, last), sstart || j == 0, j == 0);
+        sstart = 1'b0;
+        if (last) begin
+          end_stream(s, EdgePads[$urandom_range(7, 0)]);
+          sstart = 1'b1;
+        end
+      end
+      prev_cut = (slots % blk != 0);
+    end
+    send_last_pad();
+  endtask
+
+  task automatic check_edges();
+    string names[EdgeKinds] = '{
+        "first slot after a gap",
+        "first slot after a drained pipeline",
+        "first slot after pads",
+        "middle slot after a gap",
+        "middle slot after pads",
+        "last slot after a gap",
+        "last slot after pads",
+        "epoch start at once after a partial block, RESTART",
+        "epoch start at once after a partial block, no RESTART",
+        "epoch start after pads and a partial block"
+    };
+    for (int kind = 0; kind < EdgeKinds; kind++) begin
+      $display("%0d blocks with %s", edge_count[kind], names[kind]);
+      if (edge_count[kind] < EdgeMinimum)
+        fail($sformatf("%0d blocks with %s, %0d needed", edge_count[kind], names[kind], EdgeMinimum));
+    end
+    $display("%0d slots of 32-slot blocks in a row without a gap or pad", run_best);
+    if (run_best < 100 * 32)
+      fail($sformatf("longest run of 32-slot blocks %0d slots, %0d needed", run_best, 100 * 32));
+  endtask
+
+  // FULL SCALE
+  // Blocks of 256 slots with samples at or next to -512 and 511. A huge CMA_R saturates the error of
+  // every non-zero y to -32768 or 32767 with the sign of y. Each output starts from a single unit tap
+  // of phase 1, j, -1 or -j, so y is the input turned by that phase and the centre products of every
+  // block add up with one sign. Blocks 1 and 2 of each group of four hold one corner in every sample,
+  // and block 1 of each epoch holds -512 - 512j, which takes each complex term to its extreme.
+  localparam int FullEpochs = 8;
+  localparam int FullBlocks = 16;
+  localparam int FullLevels[6] = '{-512, -511, -510, 509, 510, 511};
+  localparam longint ProductMax = 64'sd33554432;  // 2 (-32768)(-512)
+  localparam longint ProductReMin = -64'sd33553408;  // 2 (32767)(-512)
+  localparam longint ProductImMax = 64'sd33553920;  // (-32768)(-512) - (32767)(-512)
+  localparam longint SumSlots = 255;  // a block's last slot clears the sums in the model's record
+
+  function automatic void unit_tap(input int filter, input int turn);
+    taps_reg[(filter*15+7)*2]   = (turn == 0) ? 1024 : (turn == 2) ? -1024 : 0;
+    taps_reg[(filter*15+7)*2+1] = (turn == 1) ? 1024 : (turn == 3) ? -1024 : 0;
+  endfunction
+
+  task automatic run_full();
+    for (int idx = 0; idx < FullEpochs; idx++) begin
+      logic [BNQ_CFG_W-1:0] cfg = '0;
+      int s;
+      int per_beat;
+      int corner[2];
+      epoch ^= 1;
+      rate = (idx >= FullEpochs - 2) ? idx - FullEpochs + 3 : 0;
+      per_beat = 1 << rate;
+      s = 4 >> rate;
+      cur_epoch_idx = idx;
+      cfg[BNQ_CFG_RATE+:2] = rate[1:0];
+      cfg[BNQ_CFG_NTAPS+:4] = 4'd15;
+      cfg[BNQ_CFG_ADAPT_EN] = 1'b1;
+      cfg[BNQ_CFG_ADAPT_BLK+:3] = 3'd3;
+      cfg[BNQ_CFG_MU_CMA+:5] = 5'(12 + idx % 3);
+      cfg[BNQ_CFG_MU_DD+:5] = 5'd20;
+      cfg[BNQ_CFG_CMA_R+:24] = 24'hffffff;
+      cfg[BNQ_CFG_DEC_SHIFT+:4] = 4'd5;
+      cfg[BNQ_CFG_RESTART] = 1'b1;
+      for (int i = 0; i < 120; i++) taps_reg[i] = 0;
+      unit_tap((idx % 2) ? 1 : 0, idx % 4);  // XY or XX
+      unit_tap((idx / 2 % 2) ? 2 : 3, (idx + 2) % 4);  // YX or YY
+      $display("cycle %0d: epoch %0d starts, rate %0d, MU_CMA %0d", cycle, idx, rate, 12 + idx % 3);
+      start_epoch(cfg);
+      seg_id++;
+      for (int j = 0; j < FullBlocks * 256; j++) begin
+        int x[32];
+        int b = j / 256;
+        x = '{default: 0};
+        if (j % 256 == 0) begin
+          corner[0] = $urandom_range(1, 0) ? 511 : -512;
+          corner[1] = $urandom_range(1, 0) ? 511 : -512;
+          if (b == 1) corner = '{-512, -512};
+        end
+        for (int i = 0; i < 8 * s; i++)
+          x[i] = (b % 4 == 1 || b % 4 == 2) ? corner[i%2] : FullLevels[$urandom_range(5, 0)];
+        send_samples(s, data_tag(j, per_beat, j == 0, idx == 0 && j == 0, 1'b0), j == 0, j == 0, x);
+      end
+    end
+    send_last_pad();
+  endtask
+
+  task automatic check_full();
+    longint peaks[8];
+    bnq_adapt_ref_peaks(ref_h, peaks);
+    $display("one slot: real %0d to %0d, imaginary %0d to %0d", peaks[1], peaks[0], peaks[3],
+             peaks[2]);
+    $display("block sums: real %0d to %0d, imaginary %0d to %0d", peaks[5], peaks[4], peaks[7],
+             peaks[6]);
+    if (peaks[0] != ProductMax || peaks[1] != ProductReMin || peaks[2] != ProductImMax ||
+        peaks[3] != -ProductImMax)
+      fail("the products of one slot do not reach all four extremes");
+    if (peaks[4] != SumSlots * ProductMax || peaks[5] != SumSlots * ProductReMin ||
+        peaks[6] != SumSlots * ProductImMax || peaks[7] != -SumSlots * ProductImMax)
+      fail($sformatf("the block sums do not reach %0d slots at each extreme", SumSlots));
+  endtask
+
   // WATCHDOG
   initial begin
     repeat (WatchdogCycles) @(posedge clk);
@@ -698,7 +1064,15 @@ module bnq_adapt_tb;
     fb_delay = $urandom_range(70, 20);
     $display("decision feedback %0d cycles after the MIMO output", fb_delay);
     long_run = $test$plusargs("LONG_AFTER_DD");
+    edge_run = $test$plusargs("BLOCK_EDGES");
+    full_run = $test$plusargs("FULL_SCALE");
+    main_run = !long_run && !edge_run && !full_run;
+    tap_check = $test$plusargs("TAP_CHECK") || edge_run || full_run;
+    random_gaps = !edge_run;
+    if (tap_check) bnq_adapt_ref_track_taps(ref_h);
     if (long_run) run_long();
+    else if (edge_run) run_edges();
+    else if (full_run) run_full();
     else run();
     while (slots_out < slot_pad.size() || fb_due.size() > 0) @(posedge clk);
     repeat (40) @(posedge clk);
@@ -717,16 +1091,24 @@ module bnq_adapt_tb;
       if (sing_got != state[1]) fail("singularity rebuild count differs from the model");
     end
     if (long_run) check_long();
+    if (edge_run) check_edges();
+    if (full_run) check_full();
+    if (tap_check) begin
+      automatic int spare[120];
+      $display("taps checked at %0d takes", taps_checked);
+      if (taps_checked == 0) fail("no tap was checked");
+      if (bnq_adapt_ref_taps(ref_h, spare) != 0) fail("a data slot of the model was never taken");
+    end
     // The stimulus must reach the new paths: DD in every adapting DD epoch, none in the frozen one,
     // and a rebuild in the singularity epoch.
-    for (int idx = FirstDd; idx < Epochs && !long_run; idx++) begin
+    for (int idx = FirstDd; idx < Epochs && main_run; idx++) begin
       $display("epoch %0d: model DD mode %0d, rebuilds so far %0d", idx, model_dd[idx],
                model_sing[idx]);
       if (idx != SingEpoch && idx != FrozenDd && model_dd[idx] == 0)
         fail($sformatf("epoch %0d: the stimulus never reached DD", idx));
     end
-    if (!long_run && model_dd[FrozenDd] != 0) fail("the frozen epoch switched to DD");
-    if (!long_run && model_sing[SingEpoch] == model_sing[SingEpoch-1])
+    if (main_run && model_dd[FrozenDd] != 0) fail("the frozen epoch switched to DD");
+    if (main_run && model_sing[SingEpoch] == model_sing[SingEpoch-1])
       fail("no singularity rebuild in its epoch");
     for (int idx = 0; idx < Epochs; idx++) begin
       if (epoch_measured[idx]) begin
@@ -739,7 +1121,7 @@ module bnq_adapt_tb;
           fail($sformatf("epoch %0d: CMA did not reduce the modulus error", idx));
       end
     end
-    for (int idx = 0; idx < Epochs && !long_run; idx++) begin
+    for (int idx = 0; idx < Epochs && main_run; idx++) begin
       automatic bit qam = (idx == 4 || idx == 5);
       automatic bit qpsk = (idx < 4 || idx == 6 || idx == 7 || idx > 10);
       $display("epoch %0d: %0d of %0d slots with RDE", idx, rde_slots[idx], epoch_len[idx]);
@@ -754,6 +1136,28 @@ module bnq_adapt_tb;
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
+  end
+
+  // EDGE COUNT AND TAP CHECK PROCESSES
+  // They come after MAIN, so that the processes above keep the random seeds they had without them.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      idle_before <= DrainGap;
+      pad_before  <= 1'b0;
+    end else if (mimo_valid) begin
+      set_free[mimo_tag[BNQ_TAG_EPOCH]] <= cycle + SetHold;
+      if (!mimo_tag[BNQ_TAG_PAD]) count_edge(slot_flags[flags_out], idle_before, pad_before);
+      flags_out++;
+      idle_before <= 0;
+      pad_before  <= mimo_tag[BNQ_TAG_PAD];
+    end else begin
+      idle_before <= idle_before + 1;
+    end
+  end
+
+  always @(posedge clk) begin
+    take_data_q <= rst_n && mimo_take && !mimo_take_tag[BNQ_TAG_PAD];
+    if (tap_check && take_data_q) check_taps();
   end
 
 endmodule
