@@ -770,7 +770,10 @@ The sub-units are:
   Reads three tap positions of the four filters per cycle, in five groups, and
   decides in 8 stages: tap select, products, tap sums, sums over the groups
   (29 bits), partial products of 15 and 14 bits, squares and product, both
-  sides of the test, decision. ``sing_done`` comes 13 cycles after
+  sides of the test, decision. Each wide sum of stages 6 and 7 is formed as a
+  lower and an upper part, the upper part once for every carry that the lower
+  part can give, so that no carry runs through the full width of the sum.
+  ``sing_done`` comes 13 cycles after
   ``sing_start``, and ``sing_busy`` is high from the cycle after ``sing_start``
   to that of ``sing_done``. The taps must not change while the groups are
   read, which the reload wait and the block length ensure. Each group is

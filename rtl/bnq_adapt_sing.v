@@ -306,45 +306,129 @@ module bnq_adapt_sing (
   end
 
   // STAGE 6: SQUARES AND PRODUCT
-  // The high and low partials never overlap, so they are joined and the cross term is added once.
+  // The high and low partials never overlap, so they are joined and the middle terms are added. Each
+  // wide sum of stages 6 and 7 is formed as a lower and an upper part, the upper part once for every
+  // carry that the lower part can give, and that carry picks one. Synthesis otherwise builds each sum
+  // as one chain of full adders through all its bits.
+  localparam SING_JOIN_W = 2 * SING_LO_W;  // lower part of a square or product
+  localparam SING_TOP_W = SING_SQ_W - SING_JOIN_W;
+  localparam SING_LHS_LO_W = 29;  // lower part of the sum of squares
+  localparam SING_LHS_HI_W = SING_SQ_W - SING_LHS_LO_W;
+  localparam SING_RHS_LO_W = 31;  // lower part of the threshold product
+  localparam SING_RHS_HI_W = SING_CMP_W - SING_RHS_LO_W;
+
+  // {high, low} plus a middle term that starts above bit SING_LO_W
+  function automatic [SING_SQ_W-1:0] join_square;
+    input [SING_TOP_W-1:0] high;
+    input [SING_JOIN_W-1:0] low;
+    input [SING_SQ_W-1:0] middle;
+    reg [SING_JOIN_W:0] low_sum;
+    reg [SING_TOP_W-1:0] high_sum;
+    reg [SING_TOP_W-1:0] high_sum_carry;
+    begin
+      low_sum = {1'b0, low} + {1'b0, middle[SING_JOIN_W-1:0]};
+      high_sum = high + middle[SING_SQ_W-1:SING_JOIN_W];
+      high_sum_carry = high + middle[SING_SQ_W-1:SING_JOIN_W] + {{(SING_TOP_W - 1) {1'b0}}, 1'b1};
+      join_square = {low_sum[SING_JOIN_W] ? high_sum_carry : high_sum, low_sum[SING_JOIN_W-1:0]};
+    end
+  endfunction
+
+  // {high, low} plus two middle terms, each shifted left by SING_LO_W
+  function automatic [SING_SQ_W-1:0] join_product;
+    input [SING_TOP_W-1:0] high;
+    input [SING_JOIN_W-1:0] low;
+    input [2*SING_HI_W-1:0] middle_a;
+    input [2*SING_HI_W-1:0] middle_b;
+    reg [SING_JOIN_W+1:0] low_sum;
+    reg [SING_TOP_W-1:0] upper_a;
+    reg [SING_TOP_W-1:0] upper_b;
+    reg [SING_TOP_W-1:0] high_sum;
+    reg [SING_TOP_W-1:0] high_sum_one;
+    reg [SING_TOP_W-1:0] high_sum_two;
+    begin
+      low_sum = {2'b00, low} + {2'b00, middle_a[SING_LO_W-1:0], {SING_LO_W{1'b0}}}
+          + {2'b00, middle_b[SING_LO_W-1:0], {SING_LO_W{1'b0}}};
+      upper_a = {{(SING_TOP_W - 2 * SING_HI_W + SING_LO_W) {1'b0}}, middle_a[2*SING_HI_W-1:SING_LO_W]};
+      upper_b = {{(SING_TOP_W - 2 * SING_HI_W + SING_LO_W) {1'b0}}, middle_b[2*SING_HI_W-1:SING_LO_W]};
+      high_sum = high + upper_a + upper_b;
+      high_sum_one = high + upper_a + upper_b + {{(SING_TOP_W - 1) {1'b0}}, 1'b1};
+      high_sum_two = high + upper_a + upper_b + {{(SING_TOP_W - 2) {1'b0}}, 2'd2};
+      case (low_sum[SING_JOIN_W+1:SING_JOIN_W])
+        2'd0: join_product = {high_sum, low_sum[SING_JOIN_W-1:0]};
+        2'd1: join_product = {high_sum_one, low_sum[SING_JOIN_W-1:0]};
+        default: join_product = {high_sum_two, low_sum[SING_JOIN_W-1:0]};
+      endcase
+    end
+  endfunction
+
   reg         [SING_SQ_W-1:0] sing_cr2_s6;
   reg         [SING_SQ_W-1:0] sing_ci2_s6;
   reg         [SING_SQ_W-1:0] sing_pp_s6;
   reg                         sing_zero_s6;
   wire signed [SING_SQ_W-1:0] sing_crhl_wide;
   wire signed [SING_SQ_W-1:0] sing_cihl_wide;
-  wire        [SING_SQ_W-1:0] sing_pp_mid;
 
   assign sing_crhl_wide = {{(SING_SQ_W - 2 * SING_HI_W) {sing_crhl_s5[2*SING_HI_W-1]}}, sing_crhl_s5}
       <<< (SING_LO_W + 1);
   assign sing_cihl_wide = {{(SING_SQ_W - 2 * SING_HI_W) {sing_cihl_s5[2*SING_HI_W-1]}}, sing_cihl_s5}
       <<< (SING_LO_W + 1);
-  assign sing_pp_mid = ({{(SING_SQ_W - 2 * SING_HI_W) {1'b0}}, sing_pphl_s5}
-      + {{(SING_SQ_W - 2 * SING_HI_W) {1'b0}}, sing_pplh_s5}) << SING_LO_W;
 
   // Squares are never negative, so the high partial is taken as unsigned.
   always @(posedge clk) begin
-    sing_cr2_s6  <= {sing_crhh_s5, sing_crll_s5} + sing_crhl_wide;
-    sing_ci2_s6  <= {sing_cihh_s5, sing_cill_s5} + sing_cihl_wide;
-    sing_pp_s6   <= {sing_pphh_s5, sing_ppll_s5} + sing_pp_mid;
+    sing_cr2_s6  <= join_square(sing_crhh_s5, sing_crll_s5, sing_crhl_wide);
+    sing_ci2_s6  <= join_square(sing_cihh_s5, sing_cill_s5, sing_cihl_wide);
+    sing_pp_s6   <= join_product(sing_pphh_s5, sing_ppll_s5, sing_pphl_s5, sing_pplh_s5);
     sing_zero_s6 <= sing_zero_s5;
   end
 
   // STAGE 7: BOTH SIDES OF THE TEST
-  reg  [SING_CMP_W-1:0] sing_lhs_s7;
-  reg  [SING_CMP_W-1:0] sing_rhs_s7;
-  reg                   sing_zero_s7;
-  wire [SING_CMP_W-1:0] sing_pp_wide;
+  // 16 (|C|^2) against THR Px Py
+  function automatic [SING_CMP_W-1:0] square_sum;
+    input [SING_SQ_W-1:0] first;
+    input [SING_SQ_W-1:0] second;
+    reg [SING_LHS_LO_W:0] low_sum;
+    reg [SING_LHS_HI_W:0] high_sum;
+    reg [SING_LHS_HI_W:0] high_sum_carry;
+    begin
+      low_sum = {1'b0, first[SING_LHS_LO_W-1:0]} + {1'b0, second[SING_LHS_LO_W-1:0]};
+      high_sum = {1'b0, first[SING_SQ_W-1:SING_LHS_LO_W]} + {1'b0, second[SING_SQ_W-1:SING_LHS_LO_W]};
+      high_sum_carry = {1'b0, first[SING_SQ_W-1:SING_LHS_LO_W]} + {1'b0, second[SING_SQ_W-1:SING_LHS_LO_W]}
+          + {{SING_LHS_HI_W{1'b0}}, 1'b1};
+      square_sum = {low_sum[SING_LHS_LO_W] ? high_sum_carry : high_sum, low_sum[SING_LHS_LO_W-1:0], 4'd0};
+    end
+  endfunction
 
-  assign sing_pp_wide = {{(SING_CMP_W - SING_SQ_W) {1'b0}}, sing_pp_s6};
+  function automatic [SING_CMP_W-1:0] threshold_product;
+    input [SING_SQ_W-1:0] product;
+    input [SING_THR_W-1:0] threshold;
+    reg [SING_CMP_W-1:0] term[0:SING_THR_W-1];
+    reg [SING_RHS_LO_W+1:0] low_sum;
+    reg [SING_RHS_HI_W-1:0] high_sum[0:3];
+    integer bit_index;
+    integer carry;
+    begin
+      for (bit_index = 0; bit_index < SING_THR_W; bit_index = bit_index + 1) begin
+        term[bit_index] = threshold[bit_index]
+            ? {{(SING_CMP_W - SING_SQ_W) {1'b0}}, product} << bit_index : {SING_CMP_W{1'b0}};
+      end
+      low_sum = {2'b00, term[0][SING_RHS_LO_W-1:0]} + {2'b00, term[1][SING_RHS_LO_W-1:0]}
+          + {2'b00, term[2][SING_RHS_LO_W-1:0]} + {2'b00, term[3][SING_RHS_LO_W-1:0]};
+      for (carry = 0; carry < 4; carry = carry + 1) begin
+        high_sum[carry] = term[0][SING_CMP_W-1:SING_RHS_LO_W] + term[1][SING_CMP_W-1:SING_RHS_LO_W]
+            + term[2][SING_CMP_W-1:SING_RHS_LO_W] + term[3][SING_CMP_W-1:SING_RHS_LO_W]
+            + carry[SING_RHS_HI_W-1:0];
+      end
+      threshold_product = {high_sum[low_sum[SING_RHS_LO_W+1:SING_RHS_LO_W]], low_sum[SING_RHS_LO_W-1:0]};
+    end
+  endfunction
+
+  reg [SING_CMP_W-1:0] sing_lhs_s7;
+  reg [SING_CMP_W-1:0] sing_rhs_s7;
+  reg                  sing_zero_s7;
 
   always @(posedge clk) begin
-    sing_lhs_s7 <= ({{(SING_CMP_W - SING_SQ_W) {1'b0}}, sing_cr2_s6}
-        + {{(SING_CMP_W - SING_SQ_W) {1'b0}}, sing_ci2_s6}) << 4;
-    sing_rhs_s7 <= ((sing_thr_q[0] ? sing_pp_wide : {SING_CMP_W{1'b0}})
-        + (sing_thr_q[1] ? sing_pp_wide << 1 : {SING_CMP_W{1'b0}}))
-        + ((sing_thr_q[2] ? sing_pp_wide << 2 : {SING_CMP_W{1'b0}})
-        + (sing_thr_q[3] ? sing_pp_wide << 3 : {SING_CMP_W{1'b0}}));
+    sing_lhs_s7  <= square_sum(sing_cr2_s6, sing_ci2_s6);
+    sing_rhs_s7  <= threshold_product(sing_pp_s6, sing_thr_q);
     sing_zero_s7 <= sing_zero_s6;
   end
 
