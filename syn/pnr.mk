@@ -43,12 +43,10 @@ PNR_HOLD_MARGIN_bnq_tc_cap := 25
 # SDC's period, and its equivalence job names no clock.
 PNR_UNCLOCKED := bnq_mlp_count
 
-# Two units miss 2.5 ns by the estimate at the default effort and meet it at the higher one with the
-# same RTL: bnq_mlp_post by 4 ps on the add from its rounding input port, whose 500 ps input delay
-# stands in for a register of bnq_mlp_array, and bnq_adapt_sing by 16 ps from sing_cill_s5 into
-# sing_ci2_s6. In the full builds both meet the clock at the default effort.
+# bnq_mlp_post misses 2.5 ns by 4 ps by the estimate at the default effort, on the add from its
+# rounding input port, whose 500 ps input delay stands in for a register of bnq_mlp_array. It meets
+# the clock at the higher effort with the same RTL, and in the full builds at the default effort.
 PNR_SYNTH_OPTIONS_bnq_mlp_post := $(SYNTH_EFFORT_OPTIONS)
-PNR_SYNTH_OPTIONS_bnq_adapt_sing := $(SYNTH_EFFORT_OPTIONS)
 
 PNR_UTILIZATION := $(or $(PNR_UTILIZATION_$(PNR_UNIT)),40)
 PNR_MACRO_HALO := $(or $(PNR_MACRO_HALO_$(PNR_UNIT)),2 2)
