@@ -136,7 +136,9 @@ module bnq_tc_axi_rd (
   assign rd_ce = tc_issue && beat_mem;
   assign rd_capt = beat_capt;
   assign rd_addr = beat_word;
-  assign rd_reg_rd = tc_issue && beat_reg;
+  // A register beat is never a memory beat, so its read skips the memory port terms of tc_ready,
+  // which the write side's buffer logic drives.
+  assign rd_reg_rd = beat_valid && beat_reg && tc_credit && !wr_reg_hold;
   assign rd_reg_addr = {beat_word[2:0], beat_lane, 3'b000};
 
   always @(posedge clk) begin
