@@ -605,14 +605,7 @@ module bnq_adapt_tb;
         taps_reg[(3*15+7)*2]   = -2048;
         taps_reg[(3*15+6)*2+1] = 300;
       end
-      if (epoch) begin
-        csr_cfg1  = cfg;
-        csr_taps1 = pack_taps(taps_reg);
-      end else begin
-        csr_cfg0  = cfg;
-        csr_taps0 = pack_taps(taps_reg);
-      end
-      bnq_adapt_ref_cfg(ref_h, epoch, cfg, taps_reg);
+      write_set(cfg);
       theta = (idx >= FirstDd) ? 0.05 * (idx - FirstDd + 1) : 0.15 + 0.1 * idx;
       phase = (idx >= FirstDd) ? 0.0 : 0.3 * idx;  // the stand-in DD reference has no phase recovery
       slots = (idx == 0) ? 3968 : (idx == 2) ? 4000 : 1200 + $urandom_range(800, 0);
@@ -707,14 +700,7 @@ module bnq_adapt_tb;
         taps_reg[(0*15+7)*2] = 1024;
         taps_reg[(3*15+7)*2] = 1024;
       end
-      if (epoch) begin
-        csr_cfg1  = cfg;
-        csr_taps1 = pack_taps(taps_reg);
-      end else begin
-        csr_cfg0  = cfg;
-        csr_taps0 = pack_taps(taps_reg);
-      end
-      bnq_adapt_ref_cfg(ref_h, epoch, cfg, taps_reg);
+      write_set(cfg);
       theta = 0.05 * (idx + 1);
       phase = (idx % 2 == 0) ? 0.0 : 0.4;
       // The first update after the wrap lands two blocks after the first block left in.
@@ -784,6 +770,11 @@ module bnq_adapt_tb;
   // written only after every slot of its parity has left the MIMO and SetHold cycles have passed.
   task automatic start_epoch(input logic [BNQ_CFG_W-1:0] cfg);
     while (outstanding[epoch] != 0 || cycle < set_free[epoch]) idle(1);
+    write_set(cfg);
+  endtask
+
+  // The settings set of the current parity, with taps_reg, in the unit and the model
+  task automatic write_set(input logic [BNQ_CFG_W-1:0] cfg);
     if (epoch) begin
       csr_cfg1  = cfg;
       csr_taps1 = pack_taps(taps_reg);
